@@ -1,0 +1,1 @@
+dv/unit/example/tb_example.sv

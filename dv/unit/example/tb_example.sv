@@ -1,0 +1,6 @@
+module tb_example;
+  initial begin
+    $display("TEST PASSED");
+    $finish;
+  end
+endmodule
