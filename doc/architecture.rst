@@ -1,0 +1,400 @@
+Izmir-SPS architecture notes
+============================
+
+``izs_top`` is one Verilog-2005 block on one 480 MHz clock with one
+synchronous active-low reset. Its size is set by ``MAX_BEAMS`` (64). Spectra
+enter on the left, level-1 trial series leave for external memory and come
+back as tiles, and candidate records leave on the right. What is seen at the
+ports is specified in *Izmir-SPS interface specification*, and these notes
+describe how the units share the work.
+
+Dataflow
+--------
+
+.. code-block:: text
+
+                 +--------+   +---------+   +-------+   +------+  AW/W/B
+   s_axis_spec ->| ingest |-->| scrunch |-->| tree1 |-->| wdma |---------+
+                 +--------+   +---------+   +-------+   +------+         |
+                     ^                                     |  ^          v
+                     | tables, cfg                 wb_*    |  | cw_*   memory
+                 +--------+                            +-------+         |
+   s_apb ------->|  regs  |-- cfg, counters, irq       | sched |         |
+                 +--------+                            +-------+         |
+                                                  tc_* |   ^ jd_*        |
+                                                       v   |             |
+                 +------+   +--------+   +---------+  +-------+   AR/R   |
+   m_axis_cand <-| cand |<--| boxcar |<--| detrend |<-| tree2 |<-+ rdma |<-+
+                 +------+   +--------+   +---------+  +-------+  +------+
+                     ^  carry in (cr_*) from rdma, carry out (cw_*) to wdma
+
+rdma owns the AXI read channels and wdma the write channels, so the memory
+port needs no arbiter. sched never touches data. It sees block events from
+wdma, dispatches tiles to rdma, hands job descriptors to the back end, and
+decides shedding.
+
+The front end (ingest, scrunch, tree1, wdma) runs in frame order and never
+stalls on the back end. The back end (rdma, tree2, detrend, boxcar, cand)
+runs in job order and stalls on the output. The block rings in external
+memory decouple the two, and shedding bounds how far the back end may fall
+behind.
+
+Time base
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Quantity
+     - Value
+   * - clock
+     - 480 MHz, 2.083 ns
+   * - sample time
+     - 65.536 us, 31,457.28 cycles
+   * - spectrum slot at 64 beams
+     - 491.52 cycles
+   * - native block (1,024 samples)
+     - 67.11 ms, 32,212,255 cycles
+   * - spectrum on the input at line rate
+     - 48 cycles
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Unit
+     - Work
+     - Main state
+   * - ``izs_regs``
+     - APB4 completer, shadow and active configuration, table banks and
+       refill, counters, interrupt, activation at ingest's boundary
+     - REMAP and MASK in two banks each
+   * - ``izs_ingest``
+     - length checks, frame tracking, dead fill, mask, zero-DM, monotonic
+       remap onto 1,024 rows, data-start and close tokens
+     - input FIFO of ``MAX_BEAMS`` spectra, row assembly buffer
+   * - ``izs_scrunch``
+     - pass-0 pass-through, decimation by 2, 4 and 8 with per-beam phase,
+       block and position numbering
+     - three 1,024-row accumulators per beam
+   * - ``izs_tree1``
+     - stages 1 to 5 in 32 subbands on 16 butterfly lanes, live-count tree,
+       skip of trials below 512 in passes 1 to 3
+     - delay lines per (beam, pass)
+   * - ``izs_wdma``
+     - corner turn into 512-byte bursts, AXI write channels, carry
+       write-back, block OPEN and DONE events
+     - 8-sample packing buffer per (beam, pass)
+   * - ``izs_rdma``
+     - tile and carry fetch, 32 reads in flight, reordering by ID, zero
+       substitution outside the valid range
+     - ID table
+   * - ``izs_tree2``
+     - stages 6 to 10 in place on a double-buffered tile, 32 butterfly lanes,
+       drain to 8 lanes
+     - 2 x 32 x 2,048 x 20 bits
+   * - ``izs_detrend``
+     - baseline and scale chains, 8 lanes
+     - pending points per lane, carry in memory
+   * - ``izs_boxcar``
+     - prefix-sum ring, nine widths, threshold test, S/N divider
+     - ring per lane, carry in memory
+   * - ``izs_cand``
+     - trial peaks, per-trial and job caps, survivors over five trials,
+       record and summary output, SHED summaries
+     - trial window, top-32 table, shed counters per (beam, pass)
+   * - ``izs_sched``
+     - ring ownership, job queue, tile dispatch, soft and hard shed, STOP
+       drain
+     - ring and job state per (beam, pass)
+
+Shared primitives sit in ``rtl/common``: a single-port RAM wrapper (arrays
+over 4,096 bits map to ASAP7 macros), flop and RAM FIFOs, a register slice,
+a median-of-5 network and a pipelined divider. Every ASAP7 macro is single
+port, so a RAM that is read and written in one cycle is built from two
+banks (ping-pong or even and odd).
+
+Front end
+---------
+
+ingest keeps one frame of spectra in its FIFO, so the beamformer may send a
+frame at line rate provided frames average one per sample time. The
+configuration boundary is a point in ingest's processing order. Ingest
+pulses ``ing_boundary`` before it processes the first spectrum of frame
+1,024n, regs swaps banks in that cycle, and ingest processes the spectrum
+one cycle later with the new tables. Every row beat therefore carries the
+configuration it was formed with, and the job descriptor copies
+``SNR_THR`` and the live-row count when its block starts.
+
+Row formation merges channels in row order, which is why REMAP must be
+monotonic. An entry that goes backwards would need a row that has already
+left, so that channel is dropped and the rule is stated in the
+specification. Up to four channels share a row in a wide band, so rows are
+10 bits and saturate at 1,023.
+
+scrunch gives each beam its own phase in every pass (offset b mod 2^p).
+Without it every beam would finish its decimated samples in the same
+frames, and those frames would carry four trees per beam. With it every
+frame carries the same tree1 work, and each native block releases 64
+pass-0, 32 pass-1, 16 pass-2 and 8 pass-3 jobs at 64 beams. A decimated
+sample can straddle a native block boundary, so scrunch carries unpaired
+samples across blocks.
+
+tree1 computes the first five stages inside each subband. In passes 1 to 3
+only subband trials 16 to 31 are wanted, and the butterflies feeding only
+lower trials are skipped, which cuts a tree from 160 to 96 cycles. The
+skip is needed to meet the budget. A data start empties the delay lines of
+its (beam, pass) through first-use flags held in flops, because RAM
+contents are never cleared.
+
+wdma packs 8 samples of every trial of a (beam, pass) into one 512-byte
+burst. Groups are phased by b mod 8 and run on across block ends, so only
+one beam in eight completes a group in any frame and the write channel
+sees an even load. A group that crosses a 4 KiB boundary, which includes
+every block end, goes out as two bursts when it completes, and the block's
+release waits at most 7 samples for it.
+
+Back end
+--------
+
+sched releases job (b, p, m) when wdma reports the last B response of
+buffer m. Ready jobs queue in release order, and sched streams their tiles
+to rdma back to back, so the next job's first fill overlaps the last tile
+of the one before. Job m reads buffers m - 1 and m, and both are free once
+its last tile has been filled into tree2, not when its records leave. A
+ring of four buffers then gives the writer three block periods of slack.
+
+rdma issues 256 bursts of 512 bytes per tile with up to 32 in flight under
+distinct IDs and writes each returning beat straight into its tile
+position. Positions outside the valid range are written as zeros without a
+read. The 32 carry records of a tile are fetched ahead of it and passed to
+the back end in trial order.
+
+tree2 holds two tile buffers. Each buffer is 32 row banks, and each row
+bank is four single-port sub-banks of 512 x 20 bits interleaved by sample
+index mod 4. Compute alternates a read cycle and a write cycle. A read
+cycle fetches four consecutive samples of a lower row and of an upper
+row, the shifted upper stream is realigned from the word read before, and
+the four results of each row go back on the next cycle. Sixteen row pairs
+times four samples every two cycles is 32 butterflies per cycle, so a tile
+takes 5 x 2,048 x 32 / 64 = 5,120 cycles. Stages run in descending time
+order, so an in-place write never overwrites a sample still to be read.
+The fill writes one beat (16 subbands of one sample) into 16 sub-banks at
+once, so no write mask is needed.
+
+While one buffer computes, the other drains its 1,024 outputs of each trial
+to the 8 back-end lanes (one trial per lane, four rounds of 1,024 samples)
+and refills. The fill writes the overlap half first, since that half holds
+no output, and the upper half frees only as the last drain round passes.
+A tile's turnaround is therefore about 5,400 to 5,800 cycles against 5,120
+of compute, which the budget below includes.
+
+detrend, boxcar and cand run one trial per lane at one sample per cycle.
+Their per-trial state lives in the carry records, so a lane switches trial
+at every round. The baseline trails the data by design (interpolation
+between the two latest level-3 points), so no lookahead buffer is needed.
+The boxcar test uses no divider. The S/N of a passing event comes from one
+pipelined divider per lane, and events are rare, so it never limits the
+rate.
+
+Level-2 words are 20 bits. With the saturating-sum decimation a row of pass
+3 reaches 1,023, and a trial adds 1,024 rows, so 18 bits would wrap.
+
+Internal bundles
+----------------
+
+Valid and ready bundles hold their payload while valid is high and ready is
+low. Widths come from ``rtl/izs_defs.vh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 12 52
+
+   * - Bundle
+     - From, to
+     - Kind
+     - Carries
+   * - ``cfg_*``
+     - regs, every unit
+     - level
+     - active configuration, RUN and STOP pulses, activation pulse with the
+       row-content change flags
+   * - ``ing_boundary``
+     - ingest, regs
+     - pulse
+     - ingest is about to process the first spectrum of frame 1,024n
+   * - ``remap_rd_*``, ``mask_rd_*``
+     - ingest, regs
+     - RAM read
+     - 16 REMAP entries or 16 mask bits per beat, one-cycle latency
+   * - ``ev_*``, ``busy_*``, ``st_*``, ``ing_frame``
+     - units, regs
+     - pulse, level
+     - counter events, busy levels, STOP drain, frame count
+   * - ``ing_*``
+     - ingest, scrunch
+     - valid, ready
+     - 128 row beats of 8 rows and live bits per spectrum, data-start bits
+       per pass, close tokens, configuration of the spectrum
+   * - ``scr_*``
+     - scrunch, tree1
+     - valid, ready
+     - row beats with pass, block and position, close tokens
+   * - ``t1_*``
+     - tree1, wdma
+     - valid, ready
+     - subband-trial beats (16 subbands of 16 bits), 64 per pass-0 sample,
+       32 per decimated sample
+   * - ``wb_*``
+     - wdma, sched
+     - valid, ready
+     - block OPEN and DONE events with start, end, live count and write
+       error
+   * - ``tc_*``
+     - sched, rdma
+     - valid, ready
+     - one tile command with slots, valid range and cold flag
+   * - ``rf_*``, ``rerr_*``
+     - rdma, sched
+     - pulse
+     - tile fill complete, tile read error
+   * - ``jd_*``
+     - sched, cand
+     - valid, ready
+     - job descriptor in job order
+   * - ``jc_*``
+     - cand, sched
+     - pulse
+     - job complete (summary sent)
+   * - ``sh_*``, ``kill_*``
+     - sched, cand
+     - pulse
+     - job shed, running job killed
+   * - ``f_*``, ``td_*``
+     - rdma, tree2
+     - pulse
+     - fill beats at tile positions, tile descriptor at the end of a fill
+   * - ``t2_lo_free``, ``t2_hi_free``
+     - tree2, rdma
+     - level
+     - halves of the next fill buffer that may be written
+   * - ``cr_*``
+     - rdma, back end
+     - valid, ready
+     - carry records in trial order, or a cold or error marker
+   * - ``l2_*``
+     - tree2, detrend
+     - valid, ready
+     - 8 lanes of 20-bit level-2 samples, one round of 1,024 samples
+   * - ``cw_*``
+     - back end, wdma
+     - valid, ready
+     - carry record write beats with their address
+   * - ``cw_err``, ``cwerr_*``
+     - wdma, back end, sched
+     - pulse
+     - carry write failed, next job of that (beam, pass) starts cold
+   * - ``m_axis_cand_*``
+     - cand, port
+     - valid, ready
+     - records
+
+Budgets
+-------
+
+All figures are for 64 beams with all four passes enabled.
+
+tree1
+   A pass-0 tree is 5 stages x 512 butterflies on 16 lanes, 160 cycles. A
+   decimated tree needs 256 butterflies in each of stages 2 to 5 and 512
+   half-used ones in stage 1, 96 cycles. Each beam has 0.875 decimated
+   samples per frame, so a frame costs 64 x (160 + 0.875 x 96) = 15,616
+   cycles of 31,457, which is 49.6%. Without the skip it would be 61%, and
+   without the skip and the phases every eighth frame would need 640 cycles
+   per 491.5-cycle slot.
+
+tree2
+   A native block brings 64 x 32 pass-0 tiles and 64 x 16 x (1/2 + 1/4 +
+   1/8) decimated tiles, 2,944 in all. At about 5,600 cycles each that is
+   16.5 M of 32.2 M cycles, 51%. The adds come to 14.4 G per second against
+   30.7 G for 32 lanes.
+
+AXI write
+   Level-1 words are 2,048 bytes per pass-0 sample and 1,024 per decimated
+   sample, 2,944 bytes per beam and native sample, 2.88 GB/s. Carry
+   write-back adds 94,208 records of 256 bytes per native block, 0.36 GB/s.
+   The total is 3.2 of 15.36 GB/s, 21%.
+
+AXI read
+   A tile is 128 KiB, so tiles need 2,944 x 128 KiB per native block, 5.75
+   GB/s. Carry reads add 0.36 GB/s. The total is 6.1 of 15.36 GB/s, 40%.
+   One tile fill is bus-bound at 4,096 beats. At 400 cycles of latency the
+   bus needs 400 x 32 bytes in flight, 25 bursts, and 32 IDs allow it, so a
+   fill takes about 4,500 cycles and hides behind the 5,120-cycle compute.
+
+Back end
+   A native block holds 2,944 x 32 x 1,024 = 96.5 M trial samples, 12.1 M
+   per lane, 37% of the block period.
+
+Latency
+   Jobs complete within about 0.6 native block periods of release at full
+   load, against the target of 1.5 periods from the block's last spectrum.
+   The STOP drain releases up to 256 jobs at once (5,120 tiles, about 0.9
+   block periods).
+
+RAM inventory
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Store
+     - Shape at 64 beams
+     - Bits
+   * - ingest FIFO
+     - 64 spectra x 48 beats x 128 bits
+     - 0.39 M
+   * - REMAP banks
+     - 2 x 768 x 10
+     - 15 k
+   * - MASK banks
+     - 2 x 64 beams x 768
+     - 98 k
+   * - scrunch accumulators
+     - 64 beams x 3 passes x 1,024 rows x 11 bits (value and live)
+     - 2.2 M
+   * - tree1 delay lines
+     - per (beam, pass), stage k keeps 256 (2^(k-1) + 1) words of 9 + k
+       bits, 120 kbit, for 256 (beam, pass) pairs
+     - 30.7 M
+   * - wdma packing
+     - 64 beams x 8 samples x 32 subbands x 16 bits x (32 + 3 x 16) trials
+     - 21 M
+   * - tree2 tile buffers
+     - 2 x 32 row banks x 4 sub-banks x 512 x 20 bits
+     - 2.6 M
+   * - rdma ID table, cand tables, lane state
+     - small, in flops or small RAMs
+     - below 0.1 M
+
+The largest stores are the tree1 delay lines and the wdma packing
+buffers, so layout runs at a reduced ``MAX_BEAMS`` and the full size is
+synthesized and timed only.
+
+Invariants
+----------
+
+* Trial 0 of each pass equals the plain sum of the live rows, at tree1 per
+  subband (subband trial 0) and at tree2 for tile 0.
+* Every accepted spectrum enters exactly one block per pass, never lost or
+  duplicated across the overlap.
+* No buffer reaches the reader before the writer's last B response.
+
+Level-1 series are visible in external memory, so the testbench checks
+them at the AXI port. Level-2 series are checked on the ``l2_*`` bundle by
+a bound monitor, and candidates and summaries at the output.

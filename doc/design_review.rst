@@ -1,0 +1,196 @@
+Izmir-SPS design review
+=======================
+
+The architecture was reviewed against the requirements before design work
+started, by working concrete cases through it: operations that meet on the
+same state, full queues, errors and resets in mid-operation, and a
+recomputation of the budgets. Each finding below names its failing case. The
+architecture carries every fix, and *Izmir-SPS architecture notes* and
+*Izmir-SPS interface specification* state the result. A second review of the
+revised architecture added the last six rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 32 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - R1
+     - A tile of 32 single-port banks gives 32 accesses per cycle, but 32
+       butterfly lanes need 128. A tile takes 20,480 cycles, tree2 needs
+       187% of a block period, and every boundary sheds.
+     - serious
+     - Each row bank is four sub-banks interleaved by sample index, read and
+       write cycles alternate, and the shifted upper stream is realigned
+       from the previous word.
+     - planned: tree2 unit test of cycles per tile and lane use, full-load
+       run reporting tree2 utilization
+   * - R2
+     - At 64 beams with all passes, every eighth frame needs four trees per
+       beam, 640 cycles per 491.5-cycle slot. The backlog reaches 20 spectra
+       against a 16-deep FIFO, and a frame sent at line rate queues 56.
+     - serious
+     - The skip of trials below 512 in passes 1 to 3 is required (96 cycles
+       per decimated tree), per-beam sample phases spread the decimated
+       work, and the FIFO holds one whole frame.
+     - planned: tree1 cycles per tree for each pass, full-load run with no
+       drop, whole frames at line rate
+   * - R3
+     - 8-bit saturating rows clip wherever two channels share a row. A
+       uniform 1/f^2 map of a 1.5:1 band at mean 128 clips half the time in
+       the top rows, and S/N and recovery fail.
+     - serious
+     - Rows are 10 bits (up to four channels, saturating at 1,023), level-1
+       words 15 bits in a 16-bit memory word.
+     - planned: top-level test with a wide-band remap and mean-128 data,
+       bit-exact against the model
+   * - R4
+     - Tables swapped at arrival time give spectra of block n - 1 still in
+       the FIFO the tables of block n, and block n - 1's jobs threshold with
+       block n's ``SNR_THR``.
+     - serious
+     - The boundary is a point in ingest's processing order, spectra and
+       jobs carry their configuration, and job descriptors copy
+       ``SNR_THR``, ``PASS_EN``, decimation mode and live count.
+     - planned: commits of REMAP, MASK, ``SNR_THR`` and ``BEAMS`` at
+       boundaries under traffic with the FIFO part full
+   * - R5
+     - A fully masked beam has all-zero trials, so baseline and scale are 0
+       and every test passes: 32 junk records and STORM in every job. Zeros
+       before RUN do the same.
+     - serious
+     - sigma has a floor of one LSB, a job with no live row sends its
+       summary only, and samples whose sweep leaves the valid range are not
+       searched or detrended.
+     - planned: one beam fully masked (summaries only), first blocks after
+       RUN at 8 beams with noise
+   * - R6
+     - With the output stalled for four block periods, job n holds buffer
+       n - 1 until its summary leaves, the writer reuses a buffer that a
+       queued job will read, and shed summaries pile up without bound.
+     - serious
+     - Buffers free when the last tile is filled, a running job shed by the
+       writer gets no more fills, consecutive sheds share one summary, and
+       cand drops records only before a job's first one.
+     - planned: output held for four block periods under traffic, ring
+       ownership assertion
+   * - R7
+     - Two COMMITs five cycles apart while idle swap onto a half-refilled
+       bank, and a COMMIT in the first cycle after reset activates
+       uncleared RAM.
+     - serious
+     - Table accesses and ``CMD`` writes wait during a refill or the reset
+       clear, and a COMMIT while one is pending ends in PSLVERR.
+     - planned: back-to-back COMMITs while idle, COMMIT in the first cycle
+       after reset, assertion of no swap during a refill
+   * - R8
+     - SLVERR on the last burst of a tile zeroes samples that detrend to
+       about -1,024 row means, enter the boxcar ring and carry into the next
+       block, which loses its wide boxcars unflagged.
+     - serious
+     - A tile with a read error is not searched, its detrend carry is
+       written back as loaded and its boxcar and selection state empty, and
+       a carry read error starts that trial cold.
+     - planned: SLVERR mid-pass with a pulse in the next block
+   * - R9
+     - Firmware writes STOP after the input ends. Frames advance only on
+       spectra, so the boundary STOP waits for never comes and the block
+       never goes idle.
+     - serious
+     - STOP closes the current frame with dead fill and every open block at
+       once, drains the jobs, then goes idle.
+     - planned: STOP after the input ends mid-block, idle within the stated
+       bound
+   * - R10
+     - Every block end flushes every beam's cut groups in one frame (28,000
+       to 33,000 W beats in 31,457 cycles), and a beam with phase 0 rewrites
+       packing slot 0 before its flush has left.
+     - moderate
+     - Packing groups run on across block ends, and a straddling group goes
+       out as two bursts when it completes.
+     - planned: full-load run with write backpressure, assertion that a
+       packing slot is not rewritten before its burst left
+   * - R11
+     - A baseline interpolated between the two latest level-3 points lags
+       about 3,000 samples and differs from a centred 2,000-sample running
+       median by 0.04 sigma on white noise, more with drift and warm-up.
+     - serious
+     - The equivalent window is the hardware's own, 2,000 samples centred
+       1.5 x 2,000 behind the sample, and warm-up is excluded and stated.
+       The margin stays thin.
+     - planned: accuracy run, baseline comparison
+   * - R12
+     - The tree's delays depart from the linear sweep by up to 1.7 samples,
+       so a width-1 pulse keeps about 0.69 of its brute-force S/N and most
+       width-1 pulses at S/N 10 fall below 8.
+     - serious
+     - None within the tree the requirements fix. It is stated as a limit,
+       and intra-subband delay correction is later work.
+     - planned: accuracy run reporting recovery and S/N per width and pass
+   * - R13
+     - The drain frees the upper half of a shared buffer only in its last
+       round, so a tile turns around in 5,400 to 5,800 cycles, not 5,120.
+     - moderate
+     - Accepted. tree2 load is about 51% and the budget says so.
+     - planned: full-load run reporting tree2 utilization and job latency
+   * - R14
+     - Frame k carries beams 0 to 40, beams 0 to 49 of frame k + 1 are
+       lost, and beams 50 to 63 of k + 1 join frame k. Every later sample
+       index is one short.
+     - moderate
+     - None from beam order alone. The specification states the limit.
+     - planned: merged-frame test showing the stated behaviour
+   * - R15
+     - A mask, remap, zero-DM or decimation change mid-run leaves sweeps that
+       mix rows of both configurations, and level-1 delay lines, baseline
+       and boxcar ring that hold the old rows. Candidates near the change
+       are false or have wrong S/N.
+     - serious
+     - The change is a new start of valid data for the affected beams and
+       passes. Sweeps crossing it are not searched, carries start cold, and
+       the job is flagged CFG_EDGE.
+     - planned: mask and remap commits under traffic with a pulse straddling
+       the change, bit-exact
+   * - R16
+     - A live-row count taken from the data would fall when a spectrum is
+       dead-filled, so a block ending on a missing spectrum reports a wrong
+       count or is skipped with live data in it.
+     - moderate
+     - Live rows derive from mask and remap only, the count is sampled at
+       the block's last data sample, and a job is skipped only if no live
+       row existed in the whole block.
+     - planned: missing spectra at a block end, beam masked for part of a
+       block
+   * - R17
+     - With the saturating-sum decimation a pass-3 row reaches 1,023, and a
+       trial of 1,024 rows exceeds the 18-bit level-2 word and wraps.
+     - serious
+     - Level-2 words are 20 bits in the tile and on the back-end lanes.
+     - planned: pass 3 in sum mode with full-scale input, bit-exact
+   * - R18
+     - A table write after COMMIT and before the boundary lands in the bank
+       about to be activated (or is lost to the refill), so part of a
+       configuration takes effect at an unknown boundary.
+     - serious
+     - Writes to shadowed registers and tables while COMMIT_PENDING end in
+       PSLVERR and change nothing.
+     - planned: shadow writes while a COMMIT is pending, including the
+       activation cycle
+   * - R19
+     - Soft shed takes the oldest queued job of the highest enabled pass.
+       When that pass has no queued job, nothing is shed and the beam stays
+       overdue.
+     - moderate
+     - Soft shed takes the beam's queued job of the highest pass that has
+       one queued.
+     - planned: overload with pass 3 idle and lower passes queued
+   * - R20
+     - The robust scale applies the median-absolute-deviation factor 1.4826
+       to averaged absolute deviations, overestimating sigma by about 18%
+       and lowering every S/N by the same.
+     - serious
+     - The factor is sqrt(pi/2), 20534 in Q2.14.
+     - planned: detrend unit test of sigma on Gaussian noise, accuracy run

@@ -1,0 +1,241 @@
+Izmir-SPS test plan
+===================
+
+We verify ``izs_top`` against one transaction-level reference model in
+SystemVerilog classes, written from *Izmir-SPS interface specification*
+without reading the RTL. The model is bit-exact on level-1 words, level-2
+trial series, S/N, candidates, summaries, counters and register reads.
+Where model and RTL disagree, the specification decides which one is fixed.
+
+Every test is self-checking, prints ``TEST PASSED`` only when all of its
+checks passed, calls ``$error`` on any mismatch, has a cycle watchdog, and
+starts from a random initial state where the simulator allows it. Random
+tests run on fixed seeds in CI. Tests compile under the simulator and under
+Verilator 5, which measures line, branch and cover-point coverage.
+
+Environment
+-----------
+
+* A beamformer model sends frames of spectra in beam order on
+  ``s_axis_spec``, with pulses dispersed by 1/f^2 across the band, Gaussian
+  noise, and injected framing faults (short, long, bad beam, missing beam,
+  lost frame tails).
+* A memory model serves the AXI4 manager with a random latency (up to 400
+  cycles and beyond), random ready on every channel, interleaved read data
+  of different IDs, and SLVERR or DECERR on chosen bursts. Its stored image
+  is compared with the model's level-1 words after each write response.
+* An APB driver writes the configuration, polls STATUS and reads counters,
+  and checks PREADY waits and PSLVERR against the model.
+* An output sink applies random or scripted backpressure and hands every
+  record to the scoreboard.
+* A bound monitor on ``l2_*`` compares level-2 trial series with the model
+  at the samples that hold data.
+
+The model applies each configuration per block, as ingest does. Where the
+specification leaves the outcome to timing (which spectrum is dropped in an
+overload, which job is shed, the order of groups of different beams and
+passes), the scoreboard checks accounting rather than identity.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Tests
+   * - ingest
+     - length faults, frame tracking and dead fill, FIFO full, mask,
+       zero-DM against the reciprocal table (n = 0, 1, 768, clamp at 0 and
+       255), monotonic remap in both directions with broken entries, row
+       saturation at 1,023, boundary activation in processing order
+   * - scrunch
+     - phases of every beam and pass, average and sum modes, straddling
+       samples across native blocks, data starts and close tokens
+   * - tree1
+     - random rows against a direct tree model for each pass, cycles per tree
+       (160 pass 0, 96 decimated), trial 0 against the plain sum, restart
+       after a data start
+   * - wdma
+     - burst shapes and addresses for every beam phase, 4 KiB splits, block
+       end and close flushes, write backpressure, B order, DONE events
+   * - rdma
+     - 32 outstanding IDs, interleaved and reordered read data, zero
+       substitution outside the valid range, tile and carry read errors
+   * - tree2
+     - random tiles against the model, cycles per tile (5,120 plus pipeline
+       fill) and lane use, drain and fill overlap, 20-bit full scale
+   * - detrend
+     - chains against the model on noise, steps and drifts, warm-up, carry
+       round trip, sigma floor, scale factor on Gaussian noise
+   * - boxcar
+     - every width and stride, runs across carries and resets, threshold
+       edge (equal and one LSB below), S/N saturation
+   * - cand
+     - trial peaks, ties in every field of the order, per-trial and job caps,
+       five-trial survivors, EDGE, SHED summaries, kill before first record
+   * - sched
+     - release order, tile dispatch, soft shed by highest queued pass, hard
+       shed on ring reuse, STOP drain, ring ownership
+   * - regs
+     - register map, reset values, access errors, shadow and refill, COMMIT
+       rules, counters and IRQ meetings, ``FRAME_LO`` capture
+
+Top-level directed tests
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - Smoke
+     - One beam, pass 0, one pulse through every unit, bit-exact records.
+   * - All passes
+     - Two beams, all passes, pulses in each pass, level-1 words at the AXI
+       port and level-2 series on the monitor.
+   * - Configuration under traffic
+     - Commits of REMAP, MASK, ``SNR_THR``, ``BEAMS`` and ``PASS_EN`` at
+       boundaries with the FIFO part full. Beams added and removed.
+   * - Fully masked beam
+     - One beam with every channel masked gives summaries only, no STORM.
+   * - Wide-band remap
+     - Up to four channels per row at mean 128, bit-exact.
+   * - Start after RUN
+     - Eight beams with noise, first blocks of every pass partial, no
+       candidate from the no-data range.
+   * - Tile read error
+     - SLVERR on a tile burst mid-pass. The block is MEM_ERR, the next
+       block is clean, and a pulse at its start is found.
+   * - Carry errors
+     - Carry read and write errors give COLD where specified.
+   * - Buffer write error
+     - Both jobs reading the buffer are MEM_ERR.
+   * - Storm
+     - More than 16 peaks in one trial and more than 32 survivors in a job.
+   * - Block-edge pulse
+     - A width-256 pulse straddling a block edge in pass 3.
+   * - Output stall
+     - Output held for four block periods under traffic. No hang, every
+       block accounted for by a summary or a SHED summary.
+   * - STOP
+     - STOP after the input ends mid-block, every block summarized, idle
+       within 1.5 native block periods. STOP at a boundary.
+   * - Frames at line rate
+     - Whole frames sent back to back at line rate, no drop.
+   * - Merged frames
+     - Lost frame tail and head, behaviour as the specification states.
+   * - Register access
+     - Every PSLVERR case, every meeting in the specification's table.
+
+Random tests
+------------
+
+Each random test draws beam count, enabled passes, masks, remap tables
+(monotonic, with a few broken entries), zero-DM, decimation modes,
+threshold, pulses (width, DM, amplitude, arrival), noise, memory latency,
+ready patterns and error responses. Runs in CI use ``BEAMS=2`` and short
+blocks of traffic so that each stays under a minute. Longer seeds run
+outside CI.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Measures
+   * - Full load
+     - 64 beams, all passes, two consecutive native blocks, 400-cycle
+       latency, random backpressure. No drop and no shed, engine
+       utilization from the busy counters, and record latency against 1.5
+       block periods. This run takes about 64 M cycles and runs outside CI.
+   * - Accuracy
+     - Pulses of widths 1 to 256 at S/N 10 by brute-force 1/f^2
+       dedispersion in NumPy. Recovery (95%) and S/N within 20%, per width
+       and pass, with misses printed.
+   * - Baseline
+     - Baseline within 0.1 sigma of ``scipy.ndimage.median_filter`` over
+       the equivalent window for 99% of samples, from the second level-3
+       point on.
+
+Checkers
+--------
+
+Bound SystemVerilog checkers carry concurrent assertions:
+
+* the three invariants (trial 0 equals the plain sum of live rows at tree1
+  and tree2, every accepted spectrum enters exactly one block per pass, no
+  buffer is read before the writer's last B response),
+* valid and ready rules on every port and internal bundle (payload stable
+  while stalled),
+* AXI rules (no 4 KiB crossing, distinct outstanding read IDs, at most 32
+  reads outstanding, WLAST on the last beat, fixed size, burst and cache),
+* ring ownership (a slot has one writer and is not reused while a job
+  holds it), a packing slot is not rewritten before its burst left,
+* no table bank swap while a refill or the reset clear runs,
+* a carry record is not read while a write to it is outstanding,
+* the reset outputs are low while ``rst_n`` is low.
+
+Reset tests
+-----------
+
+There is one clock domain and one reset.
+
+* Reset while idle, then an access on every port in the first cycle after
+  reset. The stream beat is discarded, scalar registers answer, and a
+  COMMIT waits for the table clear.
+* Reset in mid-traffic with reads and writes outstanding, a record on the
+  output and a spectrum half received. No transfer completes during
+  reset, and the next RUN gives bit-exact results.
+* Reset during a refill and during STOPPING.
+
+Cover points
+------------
+
+* Every framing fault, FIFO full, dead fill at frame start, inside and at
+  the end.
+* Every record flag, SHED summaries with counts above one, snr at 65,535.
+* Every PSLVERR case and every meeting of the specification's table,
+  including COMMIT in the boundary cycle and W1C or counter clear against
+  an event.
+* Soft shed and hard shed of a queued and of a running job.
+* 32 reads outstanding, interleaved read data, 4 KiB write splits, error
+  responses on tile and carry bursts.
+* Data starts in block m - 1 and in block m, of type start and
+  configuration.
+* Every width tested and passing, ties on snr.
+* Counter saturation, ``FRAME_LO`` capture.
+
+Second review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Test
+   * - Configuration change restarts valid data
+     - Mask and remap commits under traffic with a pulse whose sweep
+       crosses the change. Nothing from the crossing sweeps is reported, the
+       job is CFG_EDGE, carries start cold, all bit-exact.
+   * - Live-row count from mask and remap
+     - Missing spectra at a block end leave the count unchanged. A beam
+       masked in part of a block is skipped only if no data sample had a
+       live row.
+   * - 20-bit level-2 words
+     - Pass 3 in sum mode at full-scale input, bit-exact level-2 series.
+   * - Shadow writes while COMMIT pending
+     - Writes to every shadowed register and table while pending, including
+       the activation cycle, end in PSLVERR and change nothing.
+   * - Soft shed by highest queued pass
+     - Overload with the highest enabled pass idle and lower passes queued.
+       A job of the highest queued pass is shed.
+   * - Scale factor
+     - Gaussian noise of known sigma through detrend gives sigma within the
+       accuracy budget, and the accuracy run shows unbiased S/N.
