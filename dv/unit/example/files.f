@@ -1,1 +1,0 @@
-dv/unit/example/tb_example.sv

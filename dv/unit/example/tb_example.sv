@@ -1,6 +1,0 @@
-module tb_example;
-  initial begin
-    $display("TEST PASSED");
-    $finish;
-  end
-endmodule

@@ -1,0 +1,30 @@
+// Simulation model of the ASAP7 fakeram7_2048x39 single-port macro.
+module fakeram7_2048x39 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [10:0] addr_in,
+    input  wire [38:0] wd_in,
+    output reg  [38:0] rd_out
+);
+
+  localparam WIDTH = 39;
+  localparam DEPTH = 2048;
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  // Read data is only defined after a read, so writes and idle cycles leave it unknown.
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out <= {WIDTH{1'bx}};
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end else begin
+      rd_out <= {WIDTH{1'bx}};
+    end
+  end
+
+endmodule
