@@ -11,18 +11,59 @@ TB_F := dv/tb/tb_top.f
 TESTS :=
 QUICK_TESTS :=
 
+# Shipped builds as file list:top, each linted on its own. The shared primitives are also
+# linted alone at their default parameters.
+LINT_BUILDS := $(RTL_F):$(TOP)
+LINT_BUILDS += $(foreach top,izs_ram_sp izs_fifo izs_fifo_ram izs_skid izs_median5 izs_div,rtl/common.f:$(top))
+LINT_TOOLS := verilator slang
+
+.DEFAULT_GOAL := all
+
 include tools/flow.mk
+
+# Every test also builds under Verilator (vtest-NAME), which measures coverage. Options of the
+# house simulator are dropped, plusargs kept.
+define sim_test_hook
+vtest-$(1):
+	@mkdir -p $(BUILD)/vlt/$(1) $(BUILD)/logs
+	@verilator --binary --timing --assert -Wno-fatal --x-initial unique -f $(2) --top-module $(3) \
+	  -Mdir $(BUILD)/vlt/$(1) -o sim $(VERILATOR_OPTIONS) > $(BUILD)/logs/$(1).vlt.build.log 2>&1 || \
+	  { echo "FAIL $(1) (Verilator build, $(BUILD)/logs/$(1).vlt.build.log)"; exit 1; }
+	@$(BUILD)/vlt/$(1)/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED) +BEAMS=$(BEAMS) \
+	  $(filter +%,$(4)) > $(BUILD)/logs/$(1).vlt.log 2>&1; rc=$$$$?; \
+	if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/logs/$(1).vlt.log; then \
+	  echo "PASS $(1) (Verilator)"; \
+	else \
+	  echo "FAIL $(1) (Verilator, rc $$$$rc, $(BUILD)/logs/$(1).vlt.log)"; exit 1; \
+	fi
+endef
 
 # TEST FRAGMENTS
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
 
-.PHONY: all lint test elab test-list clean
+.PHONY: all lint test elab vtest test-list clean
 
 all: lint test elab
 
 test-list:
 	@echo $(TESTS)
+
+# A missing tool fails the target.
+lint:
+	@for tool in $(LINT_TOOLS); do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+	@set -e; for build in $(LINT_BUILDS); do \
+	  list=$${build%%:*}; top=$${build##*:}; \
+	  echo "lint $$top ($$list)"; \
+	  verilator --lint-only -Wall --quiet rtl/lint_waivers.vlt -f $$list --top-module $$top; \
+	  slang -q -Werror -f $$list --top $$top; \
+	done
+	@echo "lint passed"
+
+elab:
+	@for tool in $(ELAB_TOOLS); do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+	$(call elab_check,$(RTL_F),$(TOP))
+	@echo "elab passed"
 
 # The summary fails on any test without a PASS result unless dv/known_issues.txt names it.
 ifeq ($(QUICK),1)
@@ -37,6 +78,11 @@ test:
 	  $(MAKE) --no-print-directory test-$$t SEED=$(SEED) BEAMS=$(BEAMS) || true; \
 	done; \
 	sh dv/summarize.sh $(BUILD)/results dv/known_issues.txt $(RUN_TESTS)
+
+vtest:
+	@status=0; for t in $(RUN_TESTS); do \
+	  $(MAKE) --no-print-directory vtest-$$t SEED=$(SEED) BEAMS=$(BEAMS) || status=1; \
+	done; exit $$status
 
 clean:
 	rm -rf $(BUILD)

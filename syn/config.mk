@@ -1,0 +1,31 @@
+export DESIGN_NAME = izs_top
+export DESIGN_NICKNAME = izs_top
+export PLATFORM = asap7
+
+PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# SOURCES
+# The macro models are left out, so the macros stay black boxes for the libraries below.
+RTL_FILE_LIST := $(shell grep -v '^+' $(PROJECT_DIR)/rtl/izs_top.f | grep -v '^rtl/macros/')
+export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(RTL_FILE_LIST))
+export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl
+export SDC_FILE = $(PROJECT_DIR)/syn/izs_top.sdc
+
+# MACROS
+RAM_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
+             fakeram7_256x32 fakeram7_128x64 fakeram_512x8
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT = 100
