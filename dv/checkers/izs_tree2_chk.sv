@@ -1,0 +1,191 @@
+module izs_tree2_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         f_valid,
+    input logic [ 10:0] f_pos,
+    input logic         f_half,
+    input logic [255:0] f_data,
+    input logic         f_done,
+    input logic [  4:0] td_tile,
+    input logic         t2_lo_free,
+    input logic         t2_hi_free,
+    input logic         l2_valid,
+    input logic         l2_ready,
+    input logic [  3:0] l2_tag,
+    input logic [  4:0] l2_tile,
+    input logic [  1:0] l2_round,
+    input logic [  9:0] l2_pos,
+    input logic         l2_first,
+    input logic         l2_last,
+    input logic [159:0] l2_data,
+    input logic         l2_rd_err,
+    input logic         l2_last_tile,
+    input logic         busy_tree2,
+    input logic         fill_valid_reg,
+    input logic         fill_buf_reg,
+    input logic         fill_half_reg,
+    input logic         compute_buf_reg,
+    input logic         drain_buf_reg,
+    input logic [ 31:0] drain_en
+);
+
+  localparam int SampleW = 20;
+  localparam int Positions = 1024;
+  localparam int Pending = 4;
+
+  logic [184:0] l2_payload;
+  assign l2_payload = {
+    l2_tag, l2_tile, l2_round, l2_pos, l2_first, l2_last, l2_data, l2_rd_err, l2_last_tile
+  };
+
+  // LANE HANDSHAKE
+  a_l2_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) l2_valid && !l2_ready |=> l2_valid)
+  else $error("tree2: l2_valid dropped without l2_ready");
+
+  a_l2_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) l2_valid && !l2_ready |=> $stable(
+      l2_payload
+  ))
+  else $error("tree2: lane payload changed while stalled");
+
+  a_l2_known :
+  assert property (@(posedge clk) disable iff (!rst_n) l2_valid |-> !$isunknown(l2_payload))
+  else $error("tree2: unknown lane payload");
+
+  // FILL RULES
+  a_fill_lo_free :
+  assert property (@(posedge clk) disable iff (!rst_n) f_valid && !f_pos[10] |-> t2_lo_free)
+  else $error("tree2: fill wrote positions 0..1023 while not free");
+
+  a_fill_hi_free :
+  assert property (@(posedge clk) disable iff (!rst_n) f_valid && f_pos[10] |-> t2_hi_free)
+  else $error("tree2: fill wrote positions 1024..2047 while not free");
+
+  // A level falls only behind f_done, except in the cycle after reset.
+  a_lo_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      t2_lo_free
+  ) && $past(
+      rst_n
+  ) |-> $past(
+      f_done
+  ))
+  else $error("tree2: t2_lo_free fell without f_done");
+
+  a_hi_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      t2_hi_free
+  ) && $past(
+      rst_n
+  ) |-> $past(
+      f_done
+  ))
+  else $error("tree2: t2_hi_free fell without f_done");
+
+  a_done_hi_free :
+  assert property (@(posedge clk) disable iff (!rst_n) f_done |-> t2_hi_free)
+  else $error("tree2: f_done while the fill buffer was not free");
+
+  a_fill_not_compute :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid_reg && busy_tree2 |-> fill_buf_reg != compute_buf_reg)
+  else $error("tree2: fill beat written into the buffer under compute");
+
+  a_fill_not_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid_reg && fill_buf_reg == drain_buf_reg |->
+      (fill_half_reg ? drain_en[31:16] : drain_en[15:0]) == 16'd0)
+  else $error("tree2: drain read and fill write met on one row bank");
+
+  // TRIAL 0 INVARIANT
+  // Trial 0 of tile 0 must equal the plain sum of the 32 subband trial-0 series. The
+  // checker keeps the half sums of every fill beat per buffer and takes a copy at f_done.
+  logic [SampleW-1:0] half_sum        [      2][        2] [Positions];
+  logic [SampleW-1:0] snapshot        [Pending][Positions];
+  logic               fill_sel;
+  int                 snap_wr;
+  int                 snap_rd;
+  int                 snap_count;
+  logic [SampleW-1:0] beat_sum;
+  logic               trial0_check;
+  logic [SampleW-1:0] trial0_expected;
+
+  always_comb begin
+    beat_sum = '0;
+    for (int subband = 0; subband < 16; subband++) begin
+      beat_sum = beat_sum + SampleW'(f_data[16*subband+:16]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_sel   <= 1'b0;
+      snap_wr    <= 0;
+      snap_rd    <= 0;
+      snap_count <= 0;
+    end else begin
+      if (f_valid && f_pos[10]) begin
+        half_sum[fill_sel][f_half][f_pos[9:0]] <= beat_sum;
+      end
+      if (f_done) begin
+        fill_sel <= !fill_sel;
+        if (td_tile == 5'd0) begin
+          for (int pos = 0; pos < Positions; pos++) begin
+            snapshot[snap_wr][pos] <= half_sum[fill_sel][0][pos] + half_sum[fill_sel][1][pos];
+          end
+          snap_wr <= (snap_wr + 1) % Pending;
+        end
+      end
+      if (trial0_check && l2_last) begin
+        snap_rd <= (snap_rd + 1) % Pending;
+      end
+      snap_count <= snap_count + (f_done && td_tile == 5'd0 ? 1 : 0) -
+          (trial0_check && l2_last ? 1 : 0);
+    end
+  end
+
+  assign trial0_check = l2_valid && l2_ready && l2_tile == 5'd0 && l2_round == 2'd0;
+  assign trial0_expected = snapshot[snap_rd][l2_pos];
+
+  a_trial0_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) trial0_check |-> snap_count > 0)
+  else $error("tree2: tile 0 output without a filled tile 0");
+
+  a_trial0_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trial0_check |-> l2_data[SampleW-1:0] == trial0_expected)
+  else $error("tree2: trial 0 differs from the subband sum at position %0d", l2_pos);
+
+endmodule
+
+bind izs_tree2 izs_tree2_chk u_tree2_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .f_valid        (f_valid),
+    .f_pos          (f_pos),
+    .f_half         (f_half),
+    .f_data         (f_data),
+    .f_done         (f_done),
+    .td_tile        (td_tile),
+    .t2_lo_free     (t2_lo_free),
+    .t2_hi_free     (t2_hi_free),
+    .l2_valid       (l2_valid),
+    .l2_ready       (l2_ready),
+    .l2_tag         (l2_tag),
+    .l2_tile        (l2_tile),
+    .l2_round       (l2_round),
+    .l2_pos         (l2_pos),
+    .l2_first       (l2_first),
+    .l2_last        (l2_last),
+    .l2_data        (l2_data),
+    .l2_rd_err      (l2_rd_err),
+    .l2_last_tile   (l2_last_tile),
+    .busy_tree2     (busy_tree2),
+    .fill_valid_reg (fill_valid_reg),
+    .fill_buf_reg   (fill_buf_reg),
+    .fill_half_reg  (fill_half_reg),
+    .compute_buf_reg(compute_buf_reg),
+    .drain_buf_reg  (drain_buf_reg),
+    .drain_en       (drain_en)
+);
