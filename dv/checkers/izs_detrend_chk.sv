@@ -1,0 +1,127 @@
+// Bound checker of the detrend unit: handshakes, carry order and lane alignment.
+`include "izs_defs.vh"
+
+module izs_detrend_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic l2_valid,
+    input logic l2_ready,
+    input logic l2_first,
+    input logic [2:0] state_reg,
+
+    input logic cr_valid,
+    input logic cr_ready,
+    input logic cr_own,
+    input logic [4:0] cr_tile,
+    input logic [4:0] cr_trial,
+    input logic [4:0] round_tile_reg,
+    input logic [1:0] round_index_reg,
+    input logic [2:0] load_lane_reg,
+
+    input logic dt_valid,
+    input logic dt_ready,
+    input logic [`IZS_TAG_W+5+2+`IZS_POS_W+5:0] dt_payload,
+    input logic [`IZS_LANES-1:0] lane_live,
+
+    input logic dt_cr_valid,
+    input logic dt_cr_ready,
+    input logic [255+5:0] dt_cr_payload,
+    input logic dt_cw_valid,
+    input logic dt_cw_ready,
+    input logic [255+45:0] dt_cw_payload,
+    input logic dt_jd_valid,
+    input logic dt_jd_ready
+);
+
+  localparam [2:0] ST_RUN = 3'd2;
+
+  // HANDSHAKES
+  assert_dt_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_valid && !dt_ready |=> dt_valid && $stable(
+      dt_payload
+  ))
+  else $error("%m: detrended sample changed while stalled");
+
+  assert_dt_cr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_cr_valid && !dt_cr_ready |=> dt_cr_valid && $stable(
+      dt_cr_payload
+  ))
+  else $error("%m: carry load beat changed while stalled");
+
+  assert_dt_cw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_cw_valid && !dt_cw_ready |=> dt_cw_valid && $stable(
+      dt_cw_payload
+  ))
+  else $error("%m: carry store beat changed while stalled");
+
+  assert_dt_jd_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dt_jd_valid && !dt_jd_ready |=> dt_jd_valid)
+  else $error("%m: job descriptor withdrawn");
+
+  // SEQUENCING
+  assert_accept_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) l2_valid && l2_ready |-> state_reg == ST_RUN)
+  else $error("%m: sample accepted outside a round");
+
+  assert_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cr_own |-> cr_tile == round_tile_reg && cr_trial == {round_index_reg, load_lane_reg})
+  else $error("%m: carry record out of order (tile %0d trial %0d)", cr_tile, cr_trial);
+
+  // Every lane leaves the pipeline together with the shared control.
+  assert_lanes_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_live == {`IZS_LANES{dt_valid}})
+  else $error("%m: lane pipelines out of step");
+
+  cover_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) dt_valid && !dt_ready);
+  cover_round :
+  cover property (@(posedge clk) disable iff (!rst_n) l2_valid && l2_ready && l2_first);
+
+  wire unused_cr = cr_valid ^ cr_ready;
+
+endmodule
+
+bind izs_detrend izs_detrend_chk u_izs_detrend_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .l2_valid(l2_valid),
+    .l2_ready(l2_ready),
+    .l2_first(l2_first),
+    .state_reg(state_reg),
+    .cr_valid(cr_valid),
+    .cr_ready(cr_ready),
+    .cr_own(cr_own),
+    .cr_tile(cr_tile),
+    .cr_trial(cr_trial),
+    .round_tile_reg(round_tile_reg),
+    .round_index_reg(round_index_reg),
+    .load_lane_reg(load_lane_reg),
+    .dt_valid(dt_valid),
+    .dt_ready(dt_ready),
+    .dt_payload({
+      dt_tag,
+      dt_tile,
+      dt_round,
+      dt_pos,
+      dt_first,
+      dt_last,
+      dt_last_tile,
+      dt_job_first,
+      dt_rd_err,
+      dt_cold
+    }),
+    .lane_live(lane_live),
+    .dt_cr_valid(dt_cr_valid),
+    .dt_cr_ready(dt_cr_ready),
+    .dt_cr_payload({dt_cr_lane, dt_cr_beat, dt_cr_data}),
+    .dt_cw_valid(dt_cw_valid),
+    .dt_cw_ready(dt_cw_ready),
+    .dt_cw_payload({dt_cw_addr, dt_cw_lane, dt_cw_beat, dt_cw_data}),
+    .dt_jd_valid(dt_jd_valid),
+    .dt_jd_ready(dt_jd_ready)
+);

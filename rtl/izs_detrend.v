@@ -1,0 +1,417 @@
+// Detrending of eight trial series at a time, with carry load and store per round.
+`include "izs_defs.vh"
+
+module izs_detrend #(
+    parameter MAX_BEAMS = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`IZS_ADDR_W-1:0] cfg_mem_base,
+
+    // JOB DESCRIPTORS
+    input  wire                   jd_valid,
+    output wire                   jd_ready,
+    input  wire [ `IZS_TAG_W-1:0] jd_tag,
+    input  wire [`IZS_BEAM_W-1:0] jd_beam,
+    input  wire [            1:0] jd_pass,
+    input  wire [ `IZS_BLK_W-1:0] jd_blk,
+    input  wire [ `IZS_SNR_W-1:0] jd_snr_thr,
+    input  wire [`IZS_LIVE_W-1:0] jd_live_count,
+    input  wire                   jd_any_live,
+    input  wire [            7:0] jd_flags,
+    input  wire [`IZS_TPOS_W-1:0] jd_vstart,
+    input  wire [`IZS_TPOS_W-1:0] jd_vend,
+    input  wire [            4:0] jd_first_tile,
+
+    // CARRY RECORDS IN
+    input  wire                       cr_valid,
+    output wire                       cr_ready,
+    input  wire [     `IZS_TAG_W-1:0] cr_tag,
+    input  wire [                4:0] cr_tile,
+    input  wire [                4:0] cr_trial,
+    input  wire [                2:0] cr_beat,
+    input  wire [`IZS_AXI_DATA_W-1:0] cr_data,
+    input  wire                       cr_err,
+    input  wire                       cr_cold,
+
+    // TRIAL SERIES
+    input  wire                            l2_valid,
+    output wire                            l2_ready,
+    input  wire [          `IZS_TAG_W-1:0] l2_tag,
+    input  wire [                     4:0] l2_tile,
+    input  wire [                     1:0] l2_round,
+    input  wire [          `IZS_POS_W-1:0] l2_pos,
+    input  wire                            l2_first,
+    input  wire                            l2_last,
+    input  wire [`IZS_LANES*`IZS_L2_W-1:0] l2_data,
+    input  wire                            l2_rd_err,
+    input  wire                            l2_last_tile,
+
+    // JOB TO BOXCAR
+    output wire                   dt_jd_valid,
+    input  wire                   dt_jd_ready,
+    output wire [ `IZS_TAG_W-1:0] dt_jd_tag,
+    output wire [`IZS_BEAM_W-1:0] dt_jd_beam,
+    output wire [            1:0] dt_jd_pass,
+    output wire [ `IZS_BLK_W-1:0] dt_jd_blk,
+    output wire [`IZS_LIVE_W-1:0] dt_jd_live_count,
+    output wire                   dt_jd_any_live,
+    output wire [            7:0] dt_jd_flags,
+
+    // DETRENDED SAMPLES
+    output wire                                dt_valid,
+    input  wire                                dt_ready,
+    output wire [              `IZS_TAG_W-1:0] dt_tag,
+    output wire [                         4:0] dt_tile,
+    output wire [                         1:0] dt_round,
+    output wire [              `IZS_POS_W-1:0] dt_pos,
+    output wire                                dt_first,
+    output wire                                dt_last,
+    output wire                                dt_last_tile,
+    output wire                                dt_job_first,
+    output wire                                dt_rd_err,
+    output wire                                dt_cold,
+    output wire [              `IZS_SNR_W-1:0] dt_snr_thr,
+    output wire [              `IZS_LANES-1:0] dt_search,
+    output wire [`IZS_LANES*(`IZS_L2_W+5)-1:0] dt_y,
+    output wire [`IZS_LANES*(`IZS_L2_W+5)-1:0] dt_sigma,
+
+    // CARRY LOAD TO BOXCAR
+    output wire                       dt_cr_valid,
+    input  wire                       dt_cr_ready,
+    output wire [                2:0] dt_cr_lane,
+    output wire [                1:0] dt_cr_beat,
+    output wire [`IZS_AXI_DATA_W-1:0] dt_cr_data,
+
+    // CARRY STORE TO BOXCAR
+    output wire                       dt_cw_valid,
+    input  wire                       dt_cw_ready,
+    output wire [    `IZS_ADDR_W-1:0] dt_cw_addr,
+    output wire [                2:0] dt_cw_lane,
+    output wire [                1:0] dt_cw_beat,
+    output wire [`IZS_AXI_DATA_W-1:0] dt_cw_data,
+
+    output wire busy_back
+);
+
+  // WIDTHS
+  localparam LANES = `IZS_LANES;
+  localparam X_W = `IZS_L2_W;
+  localparam Y_W = `IZS_L2_W + 5;
+  localparam BEAT_W = `IZS_AXI_DATA_W;
+  localparam LANE_STATE_W = 4 * BEAT_W;
+  localparam LANE_LATENCY = 35;
+  localparam CTL_W = `IZS_TAG_W + 5 + 2 + `IZS_POS_W + 6;
+  localparam INFLIGHT_W = 7;
+  localparam [`IZS_ADDR_W-1:0] CARRY_OFFSET = MAX_BEAMS << `IZS_BEAM_REGION_SHIFT;
+
+  // STATES
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_LOAD = 3'd1;
+  localparam [2:0] ST_RUN = 3'd2;
+  localparam [2:0] ST_DRAIN = 3'd3;
+  localparam [2:0] ST_STORE = 3'd4;
+
+  reg  [            2:0] state_reg;
+  reg  [            2:0] state_next;
+
+  // PIPELINE ENABLE
+  wire                   out_valid;
+  wire                   en = !out_valid || dt_ready;
+
+  // CURRENT JOB
+  reg                    job_active_reg;
+  reg  [ `IZS_TAG_W-1:0] job_tag_reg;
+  reg  [ `IZS_SNR_W-1:0] job_snr_thr_reg;
+  reg  [`IZS_TPOS_W-1:0] job_vstart_reg;
+  reg  [`IZS_TPOS_W-1:0] job_vend_reg;
+  reg  [`IZS_ADDR_W-1:0] job_base_reg;
+  reg                    job_first_reg;
+
+  wire                   head_first = l2_valid && l2_first;
+  wire                   head_same_job = job_active_reg && l2_tag == job_tag_reg;
+  wire                   jd_match = jd_tag == l2_tag;
+  wire                   idle_new_job = state_reg == ST_IDLE && head_first && !head_same_job;
+  wire                   jd_take = idle_new_job && jd_valid && jd_match && dt_jd_ready;
+  wire                   jd_drop = idle_new_job && jd_valid && !jd_match;
+
+  assign jd_ready = jd_take || jd_drop;
+  assign dt_jd_valid = idle_new_job && jd_valid && jd_match;
+  assign dt_jd_tag = jd_tag;
+  assign dt_jd_beam = jd_beam;
+  assign dt_jd_pass = jd_pass;
+  assign dt_jd_blk = jd_blk;
+  assign dt_jd_live_count = jd_live_count;
+  assign dt_jd_any_live = jd_any_live;
+  assign dt_jd_flags = jd_flags;
+
+  wire unused_jd = ^{jd_first_tile};
+
+  wire [`IZS_ADDR_W-1:0] jd_region = CARRY_OFFSET | {{(`IZS_ADDR_W - 26) {1'b0}}, jd_beam, jd_pass, 18'd0};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_active_reg <= 1'b0;
+      job_first_reg  <= 1'b0;
+    end else begin
+      if (jd_take) begin
+        job_active_reg <= 1'b1;
+        job_first_reg  <= 1'b1;
+      end else if (l2_valid && l2_ready) begin
+        job_first_reg <= 1'b0;
+      end
+    end
+    if (jd_take) begin
+      job_tag_reg     <= jd_tag;
+      job_snr_thr_reg <= jd_snr_thr;
+      job_vstart_reg  <= jd_vstart;
+      job_vend_reg    <= jd_vend;
+      job_base_reg    <= cfg_mem_base + jd_region;
+    end
+  end
+
+  // ROUND
+  reg [4:0] round_tile_reg;
+  reg [1:0] round_index_reg;
+  reg round_cold_reg;
+  reg [LANES*13-1:0] round_start_reg;  // first data tile position per lane
+
+  wire round_open = state_reg == ST_IDLE && head_first && (head_same_job || jd_take);
+
+  integer lane;
+
+  always @(posedge clk) begin
+    if (round_open) begin
+      round_tile_reg  <= l2_tile;
+      round_index_reg <= l2_round;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        round_start_reg[lane*13+:13] <= {1'b0, (jd_take ? jd_vstart : job_vstart_reg)} +
+            {3'b000, l2_tile, l2_round, lane[2:0]};
+      end
+    end
+  end
+
+  // CARRY LOAD
+  reg [2:0] load_lane_reg;
+  reg [2:0] load_zero_reg;
+
+  wire load_state = state_reg == ST_LOAD;
+  wire load_zeroing = load_state && load_zero_reg != 3'd0;
+  wire cr_stale = cr_tag != job_tag_reg;
+  wire cr_cold_record = cr_cold || cr_err;
+  wire cr_own = load_state && !load_zeroing && cr_valid && !cr_stale;
+  wire cr_forward = cr_own && !cr_cold_record && cr_beat[2];
+  wire cr_lane_beat = cr_own && !cr_cold_record && !cr_beat[2];
+  wire cr_lane_cold = cr_own && cr_cold_record;
+
+  assign cr_ready = load_state && !load_zeroing &&
+      (cr_stale || cr_cold_record || !cr_beat[2] || dt_cr_ready);
+  assign dt_cr_valid = load_zeroing || cr_forward;
+  assign dt_cr_lane = load_lane_reg;
+  assign dt_cr_beat = load_zeroing ? 2'd0 - load_zero_reg[1:0] : cr_beat[1:0];
+  assign dt_cr_data = load_zeroing ? {BEAT_W{1'b0}} : cr_data;
+
+  wire load_lane_done = (load_zeroing && dt_cr_ready && load_zero_reg == 3'd1) ||
+      (cr_forward && dt_cr_ready && cr_beat == 3'd7);
+  wire load_done = load_lane_done && load_lane_reg == 3'd7;
+
+  wire unused_cr = ^{cr_tile, cr_trial};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_lane_reg <= 3'd0;
+      load_zero_reg <= 3'd0;
+    end else begin
+      if (round_open) begin
+        load_lane_reg <= 3'd0;
+      end else if (load_lane_done) begin
+        load_lane_reg <= load_lane_reg + 3'd1;
+      end
+      if (cr_lane_cold) begin
+        load_zero_reg <= 3'd4;
+      end else if (load_zeroing && dt_cr_ready) begin
+        load_zero_reg <= load_zero_reg - 3'd1;
+      end
+    end
+  end
+
+  // LANE STATE ACCESS
+  wire [LANES*LANE_STATE_W-1:0] lane_state;
+  wire [             LANES-1:0] lane_empty;
+  reg  [LANES*LANE_STATE_W-1:0] lane_state_in;
+  reg  [             LANES-1:0] lane_state_load;
+
+  always @(*) begin
+    lane_state_in = lane_state;
+    lane_state_load = {LANES{1'b0}};
+    lane_state_in[load_lane_reg*LANE_STATE_W+cr_beat[1:0]*BEAT_W+:BEAT_W] = cr_data;
+    if (cr_lane_cold) begin
+      lane_state_in[load_lane_reg*LANE_STATE_W+:LANE_STATE_W] = {LANE_STATE_W{1'b0}};
+    end
+    if (cr_lane_beat || cr_lane_cold) begin
+      lane_state_load[load_lane_reg] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (round_open) begin
+      round_cold_reg <= 1'b0;
+    end else if (load_done) begin
+      round_cold_reg <= |lane_empty;
+    end
+  end
+
+  // SAMPLE INPUT
+  wire l2_take = l2_valid && l2_ready;
+  reg [LANES-1:0] in_data;
+  wire [`IZS_TPOS_W:0] in_tpos = {3'b001, l2_pos};
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      in_data[lane] = !l2_rd_err && in_tpos >= round_start_reg[lane*13+:13] &&
+          in_tpos <= {1'b0, job_vend_reg};
+    end
+  end
+
+  assign l2_ready  = state_reg == ST_RUN && en;
+  assign busy_back = l2_take;
+
+  // CONTROL DELAY
+  reg [LANE_LATENCY-1:0] ctl_live_reg;
+  reg [CTL_W*LANE_LATENCY-1:0] ctl_reg;
+  wire [CTL_W-1:0] ctl_in = {
+    l2_tag,
+    l2_tile,
+    l2_round,
+    l2_pos,
+    l2_first,
+    l2_last,
+    l2_last_tile,
+    job_first_reg,
+    l2_rd_err,
+    l2_first && round_cold_reg
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_live_reg <= {LANE_LATENCY{1'b0}};
+    end else if (en) begin
+      ctl_live_reg <= {ctl_live_reg[LANE_LATENCY-2:0], l2_take};
+    end
+    if (en) begin
+      ctl_reg <= {ctl_reg[CTL_W*(LANE_LATENCY-1)-1:0], ctl_in};
+    end
+  end
+
+  wire [CTL_W-1:0] ctl_out = ctl_reg[CTL_W*(LANE_LATENCY-1)+:CTL_W];
+  assign out_valid = ctl_live_reg[LANE_LATENCY-1];
+
+  // LANES
+  wire [LANES-1:0] lane_live;
+  wire [LANES-1:0] lane_cold;
+
+  genvar g;
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_lane
+      izs_detrend_lane #(
+          .STATE_W(LANE_STATE_W)
+      ) u_lane (
+          .clk(clk),
+          .rst_n(rst_n),
+          .en(en),
+          .in_live(l2_take),
+          .in_data(in_data[g]),
+          .in_x(l2_data[g*X_W+:X_W]),
+          .out_live(lane_live[g]),
+          .out_search(dt_search[g]),
+          .out_cold(lane_cold[g]),
+          .out_y(dt_y[g*Y_W+:Y_W]),
+          .out_sigma(dt_sigma[g*Y_W+:Y_W]),
+          .state_load(lane_state_load[g]),
+          .state_in(lane_state_in[g*LANE_STATE_W+:LANE_STATE_W]),
+          .state_out(lane_state[g*LANE_STATE_W+:LANE_STATE_W]),
+          .state_empty(lane_empty[g])
+      );
+    end
+  endgenerate
+
+  wire unused_live = ^lane_live;
+
+  // OUTPUTS
+  assign dt_valid = out_valid;
+  assign dt_tag = ctl_out[CTL_W-1-:`IZS_TAG_W];
+  assign dt_tile = ctl_out[CTL_W-`IZS_TAG_W-1-:5];
+  assign dt_round = ctl_out[CTL_W-`IZS_TAG_W-6-:2];
+  assign dt_pos = ctl_out[6+:`IZS_POS_W];
+  assign dt_first = ctl_out[5];
+  assign dt_last = ctl_out[4];
+  assign dt_last_tile = ctl_out[3];
+  assign dt_job_first = ctl_out[2];
+  assign dt_rd_err = ctl_out[1];
+  assign dt_cold = (ctl_out[0] && !ctl_out[1]) || |lane_cold;
+  assign dt_snr_thr = job_snr_thr_reg;
+
+  // IN FLIGHT
+  reg [INFLIGHT_W-1:0] inflight_reg;
+  wire dt_take = dt_valid && dt_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inflight_reg <= {INFLIGHT_W{1'b0}};
+    end else if (l2_take && !dt_take) begin
+      inflight_reg <= inflight_reg + 1'b1;
+    end else if (dt_take && !l2_take) begin
+      inflight_reg <= inflight_reg - 1'b1;
+    end
+  end
+
+  // CARRY STORE
+  reg [2:0] store_lane_reg;
+  reg [1:0] store_beat_reg;
+
+  wire store_state = state_reg == ST_STORE;
+  wire store_take = store_state && dt_cw_ready;
+  wire store_done = store_take && store_lane_reg == 3'd7 && store_beat_reg == 2'd3;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      store_lane_reg <= 3'd0;
+      store_beat_reg <= 2'd0;
+    end else if (store_take) begin
+      store_beat_reg <= store_beat_reg + 2'd1;
+      if (store_beat_reg == 2'd3) begin
+        store_lane_reg <= store_lane_reg + 3'd1;
+      end
+    end
+  end
+
+  assign dt_cw_valid = store_state;
+  assign dt_cw_addr = job_base_reg + {{(`IZS_ADDR_W - 18) {1'b0}}, round_tile_reg, round_index_reg,
+      store_lane_reg, 8'd0};
+  assign dt_cw_lane = store_lane_reg;
+  assign dt_cw_beat = store_beat_reg;
+  assign dt_cw_data = lane_state[store_lane_reg*LANE_STATE_W+store_beat_reg*BEAT_W+:BEAT_W];
+
+  // SEQUENCE
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      ST_IDLE:  if (round_open) state_next = ST_LOAD;
+      ST_LOAD:  if (load_done) state_next = ST_RUN;
+      ST_RUN:   if (l2_take && l2_last) state_next = ST_DRAIN;
+      ST_DRAIN: if (inflight_reg == {INFLIGHT_W{1'b0}}) state_next = ST_STORE;
+      ST_STORE: if (store_done) state_next = ST_IDLE;
+      default:  state_next = ST_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      state_reg <= state_next;
+    end
+  end
+
+endmodule
