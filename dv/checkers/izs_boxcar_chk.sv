@@ -1,0 +1,98 @@
+// Bound checker of the boxcar unit: handshakes, divider alignment and carry bursts.
+`include "izs_defs.vh"
+
+module izs_boxcar_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic bx_valid,
+    input logic bx_ready,
+    input logic [`IZS_TAG_W+5+2+`IZS_POS_W+5+`IZS_LANES*21:0] bx_payload,
+
+    input logic cw_valid,
+    input logic cw_ready,
+    input logic [255+44:0] cw_payload,
+    input logic [2:0] cw_beat,
+    input logic cw_last,
+
+    input logic [`IZS_LANES-1:0] div_valid,
+    input logic red_valid,
+    input logic push,
+    input logic push_ready
+);
+
+  // HANDSHAKES
+  assert_bx_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bx_valid && !bx_ready |=> bx_valid && $stable(
+      bx_payload
+  ))
+  else $error("%m: event sample changed while stalled");
+
+  assert_cw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cw_valid && !cw_ready |=> cw_valid && $stable(
+      cw_payload
+  ))
+  else $error("%m: carry write beat changed while stalled");
+
+  assert_cw_last :
+  assert property (@(posedge clk) disable iff (!rst_n) cw_valid |-> cw_last == (cw_beat == 3'd7))
+  else $error("%m: carry write last flag off beat 7");
+
+  logic [2:0] next_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) next_beat <= 3'd0;
+    else if (cw_valid && cw_ready) next_beat <= cw_beat + 3'd1;
+  end
+
+  assert_cw_beat_step :
+  assert property (@(posedge clk) disable iff (!rst_n) cw_valid |-> cw_beat == next_beat)
+  else $error("%m: carry write beats out of order");
+
+  // DIVIDER AND QUEUE
+  assert_div_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) div_valid == {`IZS_LANES{red_valid}})
+  else $error("%m: divider results out of step with their control");
+
+  // The credit count keeps the event queue from ever refusing a push.
+  assert_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> push_ready)
+  else $error("%m: event queue overflow");
+
+  cover_bx_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) bx_valid && !bx_ready);
+
+endmodule
+
+bind izs_boxcar izs_boxcar_chk u_izs_boxcar_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bx_valid(bx_valid),
+    .bx_ready(bx_ready),
+    .bx_payload({
+      bx_tag,
+      bx_tile,
+      bx_round,
+      bx_pos,
+      bx_first,
+      bx_last,
+      bx_last_tile,
+      bx_job_first,
+      bx_rd_err,
+      bx_cold,
+      bx_event,
+      bx_width,
+      bx_snr
+    }),
+    .cw_valid(cw_valid),
+    .cw_ready(cw_ready),
+    .cw_payload({cw_addr, cw_beat, cw_last, cw_data}),
+    .cw_beat(cw_beat),
+    .cw_last(cw_last),
+    .div_valid(div_valid),
+    .red_valid(red_valid),
+    .push(push),
+    .push_ready(push_ready)
+);
