@@ -1,0 +1,100 @@
+// Bound checker of the candidate unit: output stream rules and record order.
+`include "izs_defs.vh"
+
+module izs_cand_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  tvalid,
+    input logic                  tready,
+    input logic [`IZS_REC_W-1:0] tdata,
+    input logic                  tlast,
+
+    input logic bx_valid,
+    input logic bx_ready,
+    input logic jc_valid,
+    input logic [`IZS_LANES-1:0] lane_conf_empty,
+    input logic step
+);
+
+  wire handshake = tvalid && tready;
+  wire summary = tdata[`IZS_FLAG_SUMMARY];
+  wire shed = tdata[`IZS_FLAG_SHED];
+
+  // STREAM RULES
+  assert_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+      tdata
+  ) && $stable(
+      tlast
+  ))
+  else $error("%m: record changed while stalled");
+
+  assert_last_on_summary :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> tlast == summary)
+  else $error("%m: TLAST off a summary record");
+
+  // RECORD GROUPS
+  int unsigned group_count;
+  logic [`IZS_SNR_W-1:0] prev_snr;
+  logic [9:0] prev_trial;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_count <= 0;
+    end else if (handshake) begin
+      group_count <= summary ? 0 : group_count + 1;
+      prev_snr <= tdata[`IZS_REC_SNR];
+      prev_trial <= tdata[`IZS_REC_TRIAL];
+    end
+  end
+
+  assert_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handshake && !summary |-> group_count < `IZS_CAND_CAP)
+  else $error("%m: more than %0d candidate records in a job", `IZS_CAND_CAP);
+
+  assert_shed_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) handshake && shed |-> group_count == 0)
+  else $error("%m: shed summary inside a record group");
+
+  assert_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handshake && summary && !shed |-> tdata[`IZS_REC_COUNT] == group_count)
+  else $error("%m: summary count %0d, records %0d", tdata[`IZS_REC_COUNT], group_count);
+
+  // Within a group, S/N never rises and equal S/N never goes back to a lower trial.
+  assert_beats_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handshake && !summary && group_count != 0 |->
+      tdata[`IZS_REC_SNR] < prev_snr ||
+      (tdata[`IZS_REC_SNR] == prev_snr && tdata[`IZS_REC_TRIAL] >= prev_trial))
+  else $error("%m: records out of order");
+
+  // PEAK DRAIN
+  assert_step_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) step |-> &lane_conf_empty)
+  else $error("%m: lanes stepped with confirmed peaks pending");
+
+  cover_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tready);
+  cover_job_done :
+  cover property (@(posedge clk) disable iff (!rst_n) jc_valid);
+  cover_input_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) bx_valid && !bx_ready);
+
+endmodule
+
+bind izs_cand izs_cand_chk u_izs_cand_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tvalid(m_axis_cand_tvalid),
+    .tready(m_axis_cand_tready),
+    .tdata(m_axis_cand_tdata),
+    .tlast(m_axis_cand_tlast),
+    .bx_valid(bx_valid),
+    .bx_ready(bx_ready),
+    .jc_valid(jc_valid),
+    .lane_conf_empty(lane_conf_empty),
+    .step(step)
+);

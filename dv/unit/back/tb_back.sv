@@ -1,0 +1,1006 @@
+// Back-end testbench: jobs, carries and trial series in, events and carry writes checked.
+`include "izs_defs.vh"
+
+module tb_back;
+
+  localparam MAX_BEAMS = 8;
+  localparam LANES = 8;
+  localparam Y_W = `IZS_L2_W + 5;
+  localparam [39:0] CARRY_OFFSET = 40'(MAX_BEAMS) << 25;
+
+  `include "back_model.svh"
+
+  // CLOCK AND RESET
+  logic clk = 0;
+  logic rst_n = 0;
+  always #1 clk = !clk;
+
+  // DUT SIGNALS
+  logic [39:0] cfg_mem_base;
+
+  logic jd_valid, jd_ready;
+  logic [3:0] jd_tag;
+  logic [5:0] jd_beam;
+  logic [1:0] jd_pass;
+  logic [31:0] jd_blk;
+  logic [15:0] jd_snr_thr;
+  logic [10:0] jd_live_count;
+  logic jd_any_live;
+  logic [7:0] jd_flags;
+  logic [11:0] jd_vstart, jd_vend;
+  logic [4:0] jd_first_tile;
+
+  logic cr_valid, cr_ready;
+  logic [3:0] cr_tag;
+  logic [4:0] cr_tile, cr_trial;
+  logic [2:0] cr_beat;
+  logic [255:0] cr_data;
+  logic cr_err, cr_cold;
+
+  logic l2_valid, l2_ready;
+  logic [3:0] l2_tag;
+  logic [4:0] l2_tile;
+  logic [1:0] l2_round;
+  logic [9:0] l2_pos;
+  logic l2_first, l2_last, l2_rd_err, l2_last_tile;
+  logic [LANES*20-1:0] l2_data;
+
+  logic dt_jd_valid, dt_jd_ready;
+  logic [3:0] dt_jd_tag;
+  logic [5:0] dt_jd_beam;
+  logic [1:0] dt_jd_pass;
+  logic [31:0] dt_jd_blk;
+  logic [10:0] dt_jd_live_count;
+  logic dt_jd_any_live;
+  logic [7:0] dt_jd_flags;
+
+  logic dt_valid, dt_ready;
+  logic [3:0] dt_tag;
+  logic [4:0] dt_tile;
+  logic [1:0] dt_round;
+  logic [9:0] dt_pos;
+  logic dt_first, dt_last, dt_last_tile, dt_job_first, dt_rd_err, dt_cold;
+  logic [15:0] dt_snr_thr;
+  logic [LANES-1:0] dt_search;
+  logic [LANES*Y_W-1:0] dt_y, dt_sigma;
+
+  logic dt_cr_valid, dt_cr_ready;
+  logic [2:0] dt_cr_lane;
+  logic [1:0] dt_cr_beat;
+  logic [255:0] dt_cr_data;
+
+  logic dt_cw_valid, dt_cw_ready;
+  logic [39:0] dt_cw_addr;
+  logic [2:0] dt_cw_lane;
+  logic [1:0] dt_cw_beat;
+  logic [255:0] dt_cw_data;
+
+  logic cw_valid, cw_ready;
+  logic [39:0] cw_addr;
+  logic [2:0] cw_beat;
+  logic [255:0] cw_data;
+  logic cw_last;
+
+  logic bx_jd_valid, bx_jd_ready;
+  logic [3:0] bx_jd_tag;
+  logic [5:0] bx_jd_beam;
+  logic [1:0] bx_jd_pass;
+  logic [31:0] bx_jd_blk;
+  logic [10:0] bx_jd_live_count;
+  logic bx_jd_any_live;
+  logic [7:0] bx_jd_flags;
+
+  logic bx_valid, bx_ready;
+  logic [3:0] bx_tag;
+  logic [4:0] bx_tile;
+  logic [1:0] bx_round;
+  logic [9:0] bx_pos;
+  logic bx_first, bx_last, bx_last_tile, bx_job_first, bx_rd_err, bx_cold;
+  logic [LANES-1:0] bx_event;
+  logic [LANES*4-1:0] bx_width;
+  logic [LANES*16-1:0] bx_snr;
+
+  logic busy_back;
+
+  logic kill_valid;
+  logic [3:0] kill_tag;
+  logic sh_valid;
+  logic [5:0] sh_beam;
+  logic [1:0] sh_pass;
+  logic [31:0] sh_blk;
+  logic jc_valid;
+  logic [3:0] jc_tag;
+  logic m_axis_cand_tvalid, m_axis_cand_tready, m_axis_cand_tlast;
+  logic [127:0] m_axis_cand_tdata;
+  logic ev_cand, ev_storm, ev_job_done;
+
+  // DUT
+  izs_detrend #(
+      .MAX_BEAMS(MAX_BEAMS)
+  ) u_detrend (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_mem_base(cfg_mem_base),
+      .jd_valid(jd_valid),
+      .jd_ready(jd_ready),
+      .jd_tag(jd_tag),
+      .jd_beam(jd_beam),
+      .jd_pass(jd_pass),
+      .jd_blk(jd_blk),
+      .jd_snr_thr(jd_snr_thr),
+      .jd_live_count(jd_live_count),
+      .jd_any_live(jd_any_live),
+      .jd_flags(jd_flags),
+      .jd_vstart(jd_vstart),
+      .jd_vend(jd_vend),
+      .jd_first_tile(jd_first_tile),
+      .cr_valid(cr_valid),
+      .cr_ready(cr_ready),
+      .cr_tag(cr_tag),
+      .cr_tile(cr_tile),
+      .cr_trial(cr_trial),
+      .cr_beat(cr_beat),
+      .cr_data(cr_data),
+      .cr_err(cr_err),
+      .cr_cold(cr_cold),
+      .l2_valid(l2_valid),
+      .l2_ready(l2_ready),
+      .l2_tag(l2_tag),
+      .l2_tile(l2_tile),
+      .l2_round(l2_round),
+      .l2_pos(l2_pos),
+      .l2_first(l2_first),
+      .l2_last(l2_last),
+      .l2_data(l2_data),
+      .l2_rd_err(l2_rd_err),
+      .l2_last_tile(l2_last_tile),
+      .dt_jd_valid(dt_jd_valid),
+      .dt_jd_ready(dt_jd_ready),
+      .dt_jd_tag(dt_jd_tag),
+      .dt_jd_beam(dt_jd_beam),
+      .dt_jd_pass(dt_jd_pass),
+      .dt_jd_blk(dt_jd_blk),
+      .dt_jd_live_count(dt_jd_live_count),
+      .dt_jd_any_live(dt_jd_any_live),
+      .dt_jd_flags(dt_jd_flags),
+      .dt_valid(dt_valid),
+      .dt_ready(dt_ready),
+      .dt_tag(dt_tag),
+      .dt_tile(dt_tile),
+      .dt_round(dt_round),
+      .dt_pos(dt_pos),
+      .dt_first(dt_first),
+      .dt_last(dt_last),
+      .dt_last_tile(dt_last_tile),
+      .dt_job_first(dt_job_first),
+      .dt_rd_err(dt_rd_err),
+      .dt_cold(dt_cold),
+      .dt_snr_thr(dt_snr_thr),
+      .dt_search(dt_search),
+      .dt_y(dt_y),
+      .dt_sigma(dt_sigma),
+      .dt_cr_valid(dt_cr_valid),
+      .dt_cr_ready(dt_cr_ready),
+      .dt_cr_lane(dt_cr_lane),
+      .dt_cr_beat(dt_cr_beat),
+      .dt_cr_data(dt_cr_data),
+      .dt_cw_valid(dt_cw_valid),
+      .dt_cw_ready(dt_cw_ready),
+      .dt_cw_addr(dt_cw_addr),
+      .dt_cw_lane(dt_cw_lane),
+      .dt_cw_beat(dt_cw_beat),
+      .dt_cw_data(dt_cw_data),
+      .busy_back(busy_back)
+  );
+
+  izs_boxcar #(
+      .MAX_BEAMS(MAX_BEAMS)
+  ) u_boxcar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dt_jd_valid(dt_jd_valid),
+      .dt_jd_ready(dt_jd_ready),
+      .dt_jd_tag(dt_jd_tag),
+      .dt_jd_beam(dt_jd_beam),
+      .dt_jd_pass(dt_jd_pass),
+      .dt_jd_blk(dt_jd_blk),
+      .dt_jd_live_count(dt_jd_live_count),
+      .dt_jd_any_live(dt_jd_any_live),
+      .dt_jd_flags(dt_jd_flags),
+      .dt_valid(dt_valid),
+      .dt_ready(dt_ready),
+      .dt_tag(dt_tag),
+      .dt_tile(dt_tile),
+      .dt_round(dt_round),
+      .dt_pos(dt_pos),
+      .dt_first(dt_first),
+      .dt_last(dt_last),
+      .dt_last_tile(dt_last_tile),
+      .dt_job_first(dt_job_first),
+      .dt_rd_err(dt_rd_err),
+      .dt_cold(dt_cold),
+      .dt_snr_thr(dt_snr_thr),
+      .dt_search(dt_search),
+      .dt_y(dt_y),
+      .dt_sigma(dt_sigma),
+      .dt_cr_valid(dt_cr_valid),
+      .dt_cr_ready(dt_cr_ready),
+      .dt_cr_lane(dt_cr_lane),
+      .dt_cr_beat(dt_cr_beat),
+      .dt_cr_data(dt_cr_data),
+      .dt_cw_valid(dt_cw_valid),
+      .dt_cw_ready(dt_cw_ready),
+      .dt_cw_addr(dt_cw_addr),
+      .dt_cw_lane(dt_cw_lane),
+      .dt_cw_beat(dt_cw_beat),
+      .dt_cw_data(dt_cw_data),
+      .cw_valid(cw_valid),
+      .cw_ready(cw_ready),
+      .cw_addr(cw_addr),
+      .cw_beat(cw_beat),
+      .cw_data(cw_data),
+      .cw_last(cw_last),
+      .bx_jd_valid(bx_jd_valid),
+      .bx_jd_ready(bx_jd_ready),
+      .bx_jd_tag(bx_jd_tag),
+      .bx_jd_beam(bx_jd_beam),
+      .bx_jd_pass(bx_jd_pass),
+      .bx_jd_blk(bx_jd_blk),
+      .bx_jd_live_count(bx_jd_live_count),
+      .bx_jd_any_live(bx_jd_any_live),
+      .bx_jd_flags(bx_jd_flags),
+      .bx_valid(bx_valid),
+      .bx_ready(bx_ready),
+      .bx_tag(bx_tag),
+      .bx_tile(bx_tile),
+      .bx_round(bx_round),
+      .bx_pos(bx_pos),
+      .bx_first(bx_first),
+      .bx_last(bx_last),
+      .bx_last_tile(bx_last_tile),
+      .bx_job_first(bx_job_first),
+      .bx_rd_err(bx_rd_err),
+      .bx_cold(bx_cold),
+      .bx_event(bx_event),
+      .bx_width(bx_width),
+      .bx_snr(bx_snr)
+  );
+
+  izs_cand #(
+      .MAX_BEAMS(MAX_BEAMS)
+  ) u_cand (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bx_jd_valid(bx_jd_valid),
+      .bx_jd_ready(bx_jd_ready),
+      .bx_jd_tag(bx_jd_tag),
+      .bx_jd_beam(bx_jd_beam),
+      .bx_jd_pass(bx_jd_pass),
+      .bx_jd_blk(bx_jd_blk),
+      .bx_jd_live_count(bx_jd_live_count),
+      .bx_jd_any_live(bx_jd_any_live),
+      .bx_jd_flags(bx_jd_flags),
+      .bx_valid(bx_valid),
+      .bx_ready(bx_ready),
+      .bx_tag(bx_tag),
+      .bx_tile(bx_tile),
+      .bx_round(bx_round),
+      .bx_pos(bx_pos),
+      .bx_first(bx_first),
+      .bx_last(bx_last),
+      .bx_last_tile(bx_last_tile),
+      .bx_job_first(bx_job_first),
+      .bx_rd_err(bx_rd_err),
+      .bx_cold(bx_cold),
+      .bx_event(bx_event),
+      .bx_width(bx_width),
+      .bx_snr(bx_snr),
+      .kill_valid(kill_valid),
+      .kill_tag(kill_tag),
+      .sh_valid(sh_valid),
+      .sh_beam(sh_beam),
+      .sh_pass(sh_pass),
+      .sh_blk(sh_blk),
+      .jc_valid(jc_valid),
+      .jc_tag(jc_tag),
+      .m_axis_cand_tvalid(m_axis_cand_tvalid),
+      .m_axis_cand_tready(m_axis_cand_tready),
+      .m_axis_cand_tdata(m_axis_cand_tdata),
+      .m_axis_cand_tlast(m_axis_cand_tlast),
+      .ev_cand(ev_cand),
+      .ev_storm(ev_storm),
+      .ev_job_done(ev_job_done)
+  );
+
+  // TEST PLAN
+  typedef struct {
+    int tag;
+    int beam;
+    int pass;
+    int blk;
+    int thr;
+    bit any_live;
+    int vstart;
+    int vend;
+    int first_tile;
+    int tiles;
+    bit cold;
+    int err_tile;
+    int err_record;
+    int flat;
+    int kill_tile;
+  } job_t;
+
+  typedef struct {
+    int tag;
+    int tile;
+    int round;
+    int pos;
+    bit first;
+    bit last;
+    bit last_tile;
+    bit job_first;
+    bit rd_err;
+    bit cold;
+    bit found[LANES];
+    int width[LANES];
+    int snr[LANES];
+  } sample_t;
+
+  typedef struct {
+    int trial;
+    int pos;
+    int width;
+    int amp;
+  } pulse_t;
+
+  job_t jobs[$];
+  pulse_t pulses[int][$];  // by job index
+  sample_t expected[$];
+  trial_model trials[int];  // by (beam, pass, trial)
+  logic [255:0] memory[longint];  // by record address times 8 plus beat
+  int records_stored[int];  // by job index
+  int jobs_done_stored;
+  int errors = 0;
+  int seed;
+  int mode;
+  int bx_stall_pct;
+  int out_stall_pct;
+
+  function automatic int key(int beam, int pass, int trial);
+    return (beam * 4 + pass) * 1024 + trial;
+  endfunction
+
+  function automatic longint record_addr(int beam, int pass, int trial);
+    return longint'(cfg_mem_base) + longint'(CARRY_OFFSET) + longint'(key(beam, pass, trial)) * 256;
+  endfunction
+
+  // Gaussian-like noise from a sum of uniforms.
+  function automatic int noise(int spread);
+    int s = 0;
+    for (int k = 0; k < 4; k++) s += $urandom_range(0, 2 * spread);
+    return s / 2 - 2 * spread;
+  endfunction
+
+  // PLAN
+  task automatic plan();
+    job_t j;
+    pulse_t p;
+    int count = mode == 1 ? 4 : mode == 2 ? 4 : mode == 3 ? 6 : mode == 4 ? 9 : 7;
+    for (int n = 0; n < count; n++) begin
+      j.tag = n % 16;
+      j.beam = 1 + (n % 2) * 4;
+      j.pass = n % 2 == 0 ? 0 : 2;
+      j.blk = 100 + n / 2;
+      j.thr = 16'h0600 + $urandom_range(0, 16'h0400);
+      j.any_live = 1;
+      j.vstart = 0;
+      j.vend = 2047;
+      j.first_tile = j.pass == 0 ? 3 : 17;
+      j.tiles = 1 + (n % 3 == 2);
+      j.cold = n < 2;
+      j.err_tile = -1;
+      j.err_record = -1;
+      j.flat = 0;
+      j.kill_tile = -1;
+      case (mode)
+        0: begin
+          if (n == 4) j.err_tile = j.first_tile;
+          if (n == 5) j.err_record = 9;
+          if (n == 3) j.vend = 1900;
+          if (n == 2) j.vstart = 1100;
+        end
+        1: begin
+          j.beam = 2;
+          j.pass = 0;
+          j.blk = 7 + n;
+          j.cold = n == 0;
+          j.thr = 16'h0180;
+          j.tiles = 1 + n % 2;
+        end
+        2: begin
+          j.flat = n < 2;
+          j.any_live = n != 2;
+          j.thr = 16'h0500;
+        end
+        3: begin
+          if (n == 2) begin
+            j.tiles = 3;
+            j.kill_tile = j.first_tile + 1;
+          end
+          if (n == 4) j.cold = 1;
+        end
+        default: begin
+          j.beam = 3;
+          j.pass = 1;
+          j.blk = 40 + n;
+          j.first_tile = 20;
+          j.tiles = 1;
+          j.cold = n == 0;
+          j.thr = 16'h0800;
+        end
+      endcase
+      jobs.push_back(j);
+      if (mode == 4) begin
+        p.trial = 32 * j.first_tile + 13;
+        p.pos = 512;
+        p.width = 1 << n;
+        p.amp = int'(15.0 * 34.6 / $sqrt(real'(p.width)) + 0.5);
+        pulses[n].push_back(p);
+      end else if (!j.flat) begin
+        for (int k = 0; k < (mode == 1 ? 40 : 6); k++) begin
+          p.trial = 32 * j.first_tile + $urandom_range(0, 32 * j.tiles - 1);
+          p.pos = $urandom_range(0, 1023);
+          p.width = 1 << $urandom_range(0, 8);
+          p.amp = mode == 1 ? 300 + $urandom_range(0, 500) : 40 + $urandom_range(0, 200);
+          pulses[n].push_back(p);
+        end
+      end
+    end
+  endtask
+
+  // SERIES VALUE
+  function automatic int series(int n, int trial, int pos);
+    int v;
+    if (jobs[n].flat) return 5000;
+    v = 5000 + noise(60);
+    foreach (pulses[n][k]) begin
+      automatic pulse_t p = pulses[n][k];
+      automatic int dt = trial - p.trial;
+      if (dt < 0) dt = -dt;
+      if (dt <= 2 && pos >= p.pos && pos < p.pos + p.width) v += p.amp >> dt;
+    end
+    return v;
+  endfunction
+
+  // STIMULUS QUEUES
+  // Generators fill these queues; clocked drivers empty them, reading each ready before the edge.
+  typedef struct {
+    int tag;
+    int tile;
+    int trial;
+    int beat;
+    logic [255:0] data;
+    bit err;
+    bit cold;
+  } carry_item_t;
+
+  typedef struct {
+    bit kill;
+    int tag;
+    int tile;
+    int round;
+    int pos;
+    bit last_tile;
+    bit rd_err;
+    logic [LANES*20-1:0] data;
+  } series_item_t;
+
+  int job_queue[$];
+  carry_item_t carry_queue[$];
+  series_item_t series_queue[$];
+
+  // JOB DRIVER
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jd_valid <= 0;
+    end else if (!jd_valid || jd_ready) begin
+      jd_valid <= 0;
+      if (job_queue.size() != 0 && $urandom_range(0, 3) == 0) begin
+        automatic int n = job_queue.pop_front();
+        jd_valid <= 1;
+        jd_tag <= 4'(jobs[n].tag);
+        jd_beam <= 6'(jobs[n].beam);
+        jd_pass <= 2'(jobs[n].pass);
+        jd_blk <= 32'(jobs[n].blk);
+        jd_snr_thr <= 16'(jobs[n].thr);
+        jd_live_count <= 11'd1000;
+        jd_any_live <= jobs[n].any_live;
+        jd_flags <= 8'h00;
+        jd_vstart <= 12'(jobs[n].vstart);
+        jd_vend <= 12'(jobs[n].vend);
+        jd_first_tile <= 5'(jobs[n].first_tile);
+      end
+    end
+  end
+
+  // CARRY DRIVER
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cr_valid <= 0;
+    end else if (!cr_valid || cr_ready) begin
+      cr_valid <= 0;
+      if (carry_queue.size() != 0 && $urandom_range(0, 2) != 0) begin
+        automatic carry_item_t c = carry_queue.pop_front();
+        cr_valid <= 1;
+        cr_tag <= 4'(c.tag);
+        cr_tile <= 5'(c.tile);
+        cr_trial <= 5'(c.trial);
+        cr_beat <= 3'(c.beat);
+        cr_data <= c.data;
+        cr_err <= c.err;
+        cr_cold <= c.cold;
+      end
+    end
+  end
+
+  // Carries of a job are read after the previous job stored its own.
+  initial begin
+    wait (rst_n);
+    foreach (jobs[n]) begin
+      automatic job_t j = jobs[n];
+      while (jobs_done_stored < n) @(posedge clk);
+      for (int t = 0; t < j.tiles; t++) begin
+        automatic int tile = j.first_tile + t;
+        for (int r = 0; r < 32; r++) begin
+          automatic int trial = 32 * tile + r;
+          automatic longint addr = record_addr(j.beam, j.pass, trial);
+          automatic bit cold = j.cold || !memory.exists(addr * 8) || r == j.err_record;
+          for (int b = (cold ? 7 : 0); b < 8; b++) begin
+            carry_item_t c;
+            c.tag = j.tag;
+            c.tile = tile;
+            c.trial = r;
+            c.beat = b;
+            c.data = cold ? 256'd0 : memory[addr*8+b];
+            c.err = r == j.err_record;
+            c.cold = cold && r != j.err_record;
+            carry_queue.push_back(c);
+          end
+        end
+      end
+    end
+  end
+
+  // SERIES DRIVER
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l2_valid <= 0;
+      kill_valid <= 0;
+    end else begin
+      kill_valid <= 0;
+      if (!l2_valid || l2_ready) begin
+        l2_valid <= 0;
+        if (series_queue.size() != 0 && series_queue[0].kill) begin
+          automatic series_item_t k = series_queue.pop_front();
+          kill_valid <= 1;
+          kill_tag <= 4'(k.tag);
+        end else if (series_queue.size() != 0 && $urandom_range(0, 9) != 0) begin
+          automatic series_item_t b = series_queue.pop_front();
+          l2_valid <= 1;
+          l2_tag <= 4'(b.tag);
+          l2_tile <= 5'(b.tile);
+          l2_round <= 2'(b.round);
+          l2_pos <= 10'(b.pos);
+          l2_first <= b.pos == 0;
+          l2_last <= b.pos == 1023;
+          l2_rd_err <= b.rd_err;
+          l2_last_tile <= b.last_tile;
+          l2_data <= b.data;
+        end
+      end
+    end
+  end
+
+  // SERIES GENERATOR AND MODEL
+  initial begin
+    wait (rst_n);
+    foreach (jobs[n]) job_queue.push_back(n);
+    foreach (jobs[n]) begin
+      automatic job_t j = jobs[n];
+      job_cold[n] = 0;
+      job_mem_err[n] = 0;
+      for (int t = 0; t < j.tiles; t++) begin
+        automatic int tile = j.first_tile + t;
+        automatic bit err = tile == j.err_tile;
+        if (tile == j.kill_tile) begin
+          series_item_t k;
+          k.kill = 1;
+          k.tag = j.tag;
+          series_queue.push_back(k);
+          break;
+        end
+        for (int r = 0; r < 4; r++) begin
+          automatic bit round_empty = 0;
+          for (int l = 0; l < LANES; l++) begin
+            automatic int trial = 32 * tile + 8 * r + l;
+            automatic int k = key(j.beam, j.pass, trial);
+            automatic bit fresh = !trials.exists(k);
+            if (fresh) trials[k] = new();
+            if (j.cold || fresh || 8 * r + l == j.err_record) trials[k].cold();
+            if (trials[k].base.empty() && trials[k].scale.empty()) round_empty = 1;
+          end
+          while (series_queue.size() > 2048) @(posedge clk);
+          for (int pos = 0; pos < 1024; pos++) begin
+            sample_t s;
+            series_item_t b;
+            s.tag = j.tag;
+            s.tile = tile;
+            s.round = r;
+            s.pos = pos;
+            s.first = pos == 0;
+            s.last = pos == 1023;
+            s.last_tile = t == j.tiles - 1;
+            s.job_first = t == 0 && r == 0 && pos == 0;
+            s.rd_err = err;
+            s.cold = pos == 0 && round_empty && !err;
+            b.kill = 0;
+            b.tag = j.tag;
+            b.tile = tile;
+            b.round = r;
+            b.pos = pos;
+            b.last_tile = t == j.tiles - 1;
+            b.rd_err = err;
+            for (int l = 0; l < LANES; l++) begin
+              automatic int trial = 32 * tile + 8 * r + l;
+              automatic int tau = 1024 + pos;
+              automatic bit data = !err && tau - trial >= j.vstart && tau <= j.vend;
+              automatic int x = series(n, trial, pos);
+              bit searched, cold_used;
+              int all_width[$], all_snr[$];
+              b.data[l*20+:20] = 20'(x);
+              trials[key(j.beam, j.pass, trial)].sample(data, x, pos, j.thr, searched, cold_used,
+                                                       s.found[l], s.width[l], s.snr[l],
+                                                       all_width, all_snr);
+              s.cold |= cold_used;
+              foreach (all_width[a]) begin
+                event_t e;
+                e.trial = trial;
+                e.pos = pos;
+                e.width = all_width[a];
+                e.snr = all_snr[a];
+                e.at_edge = 0;
+                job_events[n][trial].push_back(e);
+              end
+            end
+            expected.push_back(s);
+            job_cold[n] |= s.cold;
+            job_mem_err[n] |= err;
+            series_queue.push_back(b);
+          end
+        end
+      end
+      expect_job(n);
+    end
+  end
+
+  // EVENT MONITOR
+  int samples_seen = 0;
+  int events_seen = 0;
+
+
+  always @(posedge clk) begin
+    if (rst_n && bx_valid && bx_ready) begin
+      sample_t s;
+      if (expected.size() == 0) begin
+        $error("unexpected sample");
+        errors++;
+      end else begin
+        s = expected.pop_front();
+        samples_seen++;
+        if (bx_tag != 4'(s.tag) || bx_tile != 5'(s.tile) || bx_round != 2'(s.round) ||
+            bx_pos != 10'(s.pos) || bx_first != s.first || bx_last != s.last ||
+            bx_last_tile != s.last_tile || bx_job_first != s.job_first || bx_rd_err != s.rd_err) begin
+          $error("sample control mismatch at tile %0d round %0d pos %0d (got %0d/%0d/%0d)", s.tile,
+                 s.round, s.pos, bx_tile, bx_round, bx_pos);
+          errors++;
+        end
+        if (bx_cold != s.cold) begin
+          $error("cold flag mismatch at tile %0d round %0d pos %0d: got %0d", s.tile, s.round,
+                 s.pos, bx_cold);
+          errors++;
+        end
+        for (int l = 0; l < LANES; l++) begin
+          if (bx_event[l] != s.found[l] ||
+              (s.found[l] && (bx_width[l*4+:4] != 4'(s.width[l]) || bx_snr[l*16+:16] != 16'(s.snr[l])))) begin
+            $error("event mismatch tile %0d round %0d pos %0d lane %0d: got %0d w%0d snr %0d, want %0d w%0d snr %0d",
+                   s.tile, s.round, s.pos, l, bx_event[l], bx_width[l*4+:4], bx_snr[l*16+:16],
+                   s.found[l], s.width[l], s.snr[l]);
+            errors++;
+          end
+          if (s.found[l]) events_seen++;
+        end
+      end
+    end
+  end
+
+  // CARRY WRITE MONITOR
+  logic [255:0] record_beats[8];
+  int record_beat = 0;
+  int store_job = 0;
+  int store_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) cw_ready <= $urandom_range(0, 3) != 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cw_valid && cw_ready) begin
+      if (cw_beat != 3'(record_beat) || cw_last != (record_beat == 7)) begin
+        $error("carry beat order: beat %0d last %0d at %0d", cw_beat, cw_last, record_beat);
+        errors++;
+      end
+      record_beats[record_beat] = cw_data;
+      record_beat = (record_beat + 1) % 8;
+      if (cw_last) begin
+        automatic job_t j = jobs[store_job];
+        automatic int tile = j.first_tile + store_count / 32;
+        automatic int trial = 32 * tile + store_count % 32;
+        automatic longint addr = record_addr(j.beam, j.pass, trial);
+        if (longint'(cw_addr) != addr) begin
+          $error("carry address %h, want %h (job %0d trial %0d)", cw_addr, addr, store_job, trial);
+          errors++;
+        end
+        foreach (record_beats[b]) memory[addr*8+b] = record_beats[b];
+        store_count++;
+        if (store_count == 32 * tiles_searched(store_job)) begin
+          store_count = 0;
+          store_job++;
+          jobs_done_stored = store_job;
+        end
+      end
+    end
+  end
+
+  // EXPECTED RECORDS
+  typedef struct {
+    logic [127:0] data;
+    bit last;
+  } record_t;
+
+  record_t records[$];
+  event_t job_events[int][int][$];  // job, trial
+  bit job_cold[int];
+  bit job_mem_err[int];
+  int jobs_summarized = 0;
+  int storms_seen = 0;
+  int capped_trials = 0;
+  int cands_seen = 0;
+
+  function automatic longint native(int beam, int pass, int blk, int pos);
+    longint phi = beam % (1 << pass);
+    longint c = phi << (10 - pass);
+    longint k = longint'(blk) * 1024 - c + pos;
+    return (k << pass) + phi;
+  endfunction
+
+  function automatic int tiles_searched(int n);
+    return jobs[n].kill_tile >= 0 ? jobs[n].kill_tile - jobs[n].first_tile : jobs[n].tiles;
+  endfunction
+
+  task automatic expect_job(int n);
+    job_t j = jobs[n];
+    event_t kept[int][$];
+    event_t survivors[$];
+    bit storm = 0;
+    record_t r;
+    int first_trial = 32 * j.first_tile;
+    int last_trial = 32 * (j.first_tile + j.tiles) - 1;
+    for (int t = first_trial; t <= last_trial; t++) begin
+      event_t list[$];
+      event_t none[$];
+      if (job_events[n].exists(t)) begin
+        bit capped = trial_peaks(job_events[n][t], list);
+        storm |= capped;
+        capped_trials += capped;
+      end else begin
+        void'(trial_peaks(none, list));
+      end
+      kept[t] = list;
+    end
+    for (int t = first_trial; t <= last_trial; t++) begin
+      foreach (kept[t][a]) begin
+        event_t e = kept[t][a];
+        bit alive = 1;
+        for (int u = t - 2; u <= t + 2; u++) begin
+          if (u == t || !kept.exists(u)) continue;
+          foreach (kept[u][b]) begin
+            event_t f = kept[u][b];
+            int w = 1 << e.width;
+            if (f.pos - e.pos <= w && e.pos - f.pos <= w && beats(f, e)) alive = 0;
+          end
+        end
+        if (alive) survivors.push_back(e);
+      end
+    end
+    sort_beats(survivors);
+    if (mode == 4) begin
+      bit found = 0;
+      foreach (survivors[k]) begin
+        if (survivors[k].trial == 32 * j.first_tile + 13 && survivors[k].width == n &&
+            survivors[k].pos == 512 + (1 << n) - 1) begin
+          found = 1;
+          $display("width %0d pulse: S/N %0.2f", 1 << n, real'(survivors[k].snr) / 256.0);
+        end
+      end
+      if (!found) begin
+        $error("width %0d pulse not found", 1 << n);
+        errors++;
+      end
+    end
+    if (j.kill_tile >= 0) return;
+    if (survivors.size() > 32) storm = 1;
+    while (survivors.size() > 32) void'(survivors.pop_back());
+    if (!j.any_live) begin
+      survivors.delete();
+      storm = 0;
+    end
+    foreach (survivors[k]) begin
+      event_t e = survivors[k];
+      r.data = '0;
+      r.data[7] = e.at_edge;
+      r.data[13:8] = 6'(j.beam);
+      r.data[15:14] = 2'(j.pass);
+      r.data[25:16] = 10'(e.trial);
+      r.data[29:26] = 4'(e.width);
+      r.data[79:32] = 48'(native(j.beam, j.pass, j.blk, e.pos - (1 << e.width) + 1));
+      r.data[95:80] = 16'(e.snr);
+      r.data[122:112] = 11'd1000;
+      r.last = 0;
+      records.push_back(r);
+    end
+    r.data = '0;
+    r.data[0] = 1;
+    r.data[1] = storm;
+    r.data[3] = job_mem_err[n];
+    r.data[4] = job_cold[n];
+    r.data[13:8] = 6'(j.beam);
+    r.data[15:14] = 2'(j.pass);
+    r.data[31:16] = 16'(survivors.size());
+    r.data[79:32] = 48'(native(j.beam, j.pass, j.blk, 0));
+    r.data[111:80] = 32'(j.blk);
+    r.data[122:112] = 11'd1000;
+    r.last = 1;
+    records.push_back(r);
+  endtask
+
+  // COMPLETIONS
+  int jc_index = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && jc_valid) begin
+      while (jc_index < jobs.size() && jobs[jc_index].kill_tile >= 0) jc_index++;
+      if (jc_index >= jobs.size() || jc_tag != 4'(jobs[jc_index].tag)) begin
+        $error("job completion tag %0d out of order", jc_tag);
+        errors++;
+      end
+      jc_index++;
+    end
+  end
+
+  // SHED MODEL
+  int shed_blocks[int][$];  // by beam * 4 + pass
+  int sheds_sent = 0;
+  int shed_records = 0;
+
+  function automatic bit sheds_pending();
+    foreach (shed_blocks[k]) if (shed_blocks[k].size() != 0) return 1;
+    return 0;
+  endfunction
+
+  initial begin
+    wait (rst_n);
+    if (mode == 3) begin
+      for (int k = 0; k < 24; k++) begin
+        automatic int beam = $urandom_range(0, MAX_BEAMS - 1);
+        automatic int pass = $urandom_range(0, 3);
+        automatic int blk = $urandom_range(0, 5000);
+        repeat ($urandom_range(1, k % 4 == 0 ? 3 : 3000)) @(posedge clk);
+        sh_valid <= 1;
+        sh_beam <= 6'(beam);
+        sh_pass <= 2'(pass);
+        sh_blk <= 32'(blk);
+        shed_blocks[beam*4+pass].push_back(blk);
+        sheds_sent++;
+        @(posedge clk);
+        sh_valid <= 0;
+      end
+    end
+  end
+
+  task automatic check_shed(logic [127:0] d);
+    int k = int'(d[13:8]) * 4 + int'(d[15:14]);
+    int count = int'(d[31:16]);
+    shed_records++;
+    if (!shed_blocks.exists(k) || shed_blocks[k].size() == 0 || count < 1 ||
+        count > shed_blocks[k].size()) begin
+      $error("shed summary for beam %0d pass %0d count %0d not expected", d[13:8], d[15:14], count);
+      errors++;
+      return;
+    end
+    if (d[111:80] != 32'(shed_blocks[k][0]) || d[7:0] != 8'h05 ||
+        d[79:32] != 48'(native(int'(d[13:8]), int'(d[15:14]), shed_blocks[k][0], 0)) ||
+        d[127:112] != 0) begin
+      $error("shed summary fields wrong: %h (first block %0d)", d, shed_blocks[k][0]);
+      errors++;
+    end
+    repeat (count) void'(shed_blocks[k].pop_front());
+  endtask
+
+  // RECORD MONITOR
+  always @(posedge clk) begin
+    if (rst_n) m_axis_cand_tready <= $urandom_range(0, 99) >= out_stall_pct &&
+        !(mode == 2 && $time > 40000 && $time < 100000);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && m_axis_cand_tvalid && m_axis_cand_tready) begin
+      record_t r;
+      if (m_axis_cand_tdata[2]) begin
+        check_shed(m_axis_cand_tdata);
+      end else if (records.size() == 0) begin
+        $error("unexpected record %h", m_axis_cand_tdata);
+        errors++;
+      end else begin
+        r = records.pop_front();
+        if (m_axis_cand_tdata !== r.data || m_axis_cand_tlast !== r.last) begin
+          $error("record mismatch: got %h last %0d, want %h last %0d", m_axis_cand_tdata,
+                 m_axis_cand_tlast, r.data, r.last);
+          errors++;
+        end
+        if (r.last && r.data[1]) storms_seen++;
+        if (r.last) jobs_summarized++;
+        else cands_seen++;
+      end
+    end
+  end
+
+  function automatic int expected_summaries();
+    int count = 0;
+    foreach (jobs[n]) if (jobs[n].kill_tile < 0) count++;
+    return count;
+  endfunction
+
+  // RUN
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("MODE=%d", mode)) mode = 0;
+    void'($urandom(seed));
+    bx_stall_pct = 20;
+    out_stall_pct = 30;
+    sh_valid = 0;
+    cfg_mem_base = {8'h12, 20'($urandom), 12'h000};
+    plan();
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    fork
+      begin
+        while (jobs_done_stored < jobs.size() || expected.size() != 0 ||
+               jobs_summarized < expected_summaries() || sheds_pending())
+          @(posedge clk);
+      end
+      begin
+        repeat (400000) @(posedge clk);
+        $fatal(1, "watchdog: %0d jobs stored, %0d samples left", jobs_done_stored, expected.size());
+      end
+    join_any
+    repeat (10) @(posedge clk);
+    $display("mode %0d: samples %0d, events %0d, candidates %0d, jobs %0d, storms %0d, capped trials %0d, sheds %0d/%0d, errors %0d",
+             mode, samples_seen, events_seen, cands_seen, jobs_summarized, storms_seen,
+             capped_trials, shed_records, sheds_sent, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED");
+    $finish;
+  end
+
+endmodule
