@@ -1,0 +1,167 @@
+// Assertions on the corner-turn writer's write channels, block events and packing slots.
+module izs_wdma_chk #(
+    parameter int PACK_DEPTH = 1280,
+    parameter int PACK_AW = 11,
+    parameter int EVENT_W = 92
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [        5:0] m_axi_awid,
+    input logic [       39:0] m_axi_awaddr,
+    input logic [        7:0] m_axi_awlen,
+    input logic [        2:0] m_axi_awsize,
+    input logic [        1:0] m_axi_awburst,
+    input logic               m_axi_awvalid,
+    input logic               m_axi_awready,
+    input logic [      255:0] m_axi_wdata,
+    input logic               m_axi_wlast,
+    input logic               m_axi_wvalid,
+    input logic               m_axi_wready,
+    input logic               m_axi_bvalid,
+    input logic               m_axi_bready,
+    input logic               wb_valid,
+    input logic               wb_ready,
+    input logic [EVENT_W-1:0] wb_word,
+    input logic               cw_valid,
+    input logic               cw_ready,
+    input logic               cw_last,
+    input logic [        2:0] cw_beat,
+    input logic               pack_write,
+    input logic               pack_read,
+    input logic [PACK_AW-1:0] pack_write_addr,
+    input logic [PACK_AW-1:0] pack_read_addr
+);
+
+  // WRITE ADDRESS CHANNEL
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
+      $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ));
+
+  a_aw_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid);
+
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awid == 6'd0 && m_axi_awsize == 3'd5 && m_axi_awburst == 2'b01 &&
+      m_axi_awlen <= 8'd15);
+
+  a_aw_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> ({1'b0, m_axi_awaddr[11:0]} + ({5'd0, m_axi_awlen} + 13'd1) * 13'd32) <= 13'd4096);
+
+  // WRITE DATA CHANNEL
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wlast}
+  ));
+
+  // W beats follow the AW order, so each burst's WLAST falls on its own length.
+  int aw_lens[$];
+  int w_count;
+  int bursts_open;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_lens.delete();
+      w_count = 0;
+      bursts_open = 0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_lens.push_back(int'(m_axi_awlen) + 1);
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_count++;
+        if (aw_lens.size() > 0) begin
+          assert (m_axi_wlast == (w_count == aw_lens[0]))
+          else $error("WLAST at beat %0d of a %0d-beat burst", w_count, aw_lens[0]);
+        end
+        if (m_axi_wlast) begin
+          if (aw_lens.size() > 0) void'(aw_lens.pop_front());
+          w_count = 0;
+          bursts_open++;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        assert (bursts_open > 0)
+        else $error("write response with no burst outstanding");
+        bursts_open--;
+      end
+    end
+  end
+
+  // BLOCK EVENTS
+  a_wb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb_valid && !wb_ready |=> wb_valid && $stable(
+      wb_word
+  ));
+
+  // CARRY BEATS
+  int cw_count;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cw_count = 0;
+    end else if (cw_valid && cw_ready) begin
+      assert (int'(cw_beat) == cw_count && cw_last == (cw_count == 7))
+      else $error("carry beat %0d (last %0d) at position %0d", cw_beat, cw_last, cw_count);
+      cw_count = cw_last ? 0 : cw_count + 1;
+    end
+  end
+
+  // PACKING SLOTS
+  // Every packed word must leave in a burst before the same slot is written again.
+  bit dirty[PACK_DEPTH];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < PACK_DEPTH; i++) dirty[i] = 1'b0;
+    end else begin
+      if (pack_read) begin
+        assert (dirty[pack_read_addr])
+        else $error("packing word %0d read without a write", pack_read_addr);
+        dirty[pack_read_addr] = 1'b0;
+      end
+      if (pack_write) begin
+        assert (!dirty[pack_write_addr])
+        else $error("packing word %0d rewritten before its burst left", pack_write_addr);
+        dirty[pack_write_addr] = 1'b1;
+      end
+    end
+  end
+
+endmodule
+
+bind izs_wdma izs_wdma_chk #(
+    .PACK_DEPTH(PACK_DEPTH),
+    .PACK_AW(PACK_AW),
+    .EVENT_W(EVENT_W)
+) u_wdma_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awsize(m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .wb_valid(wb_valid),
+    .wb_ready(wb_ready),
+    .wb_word(wb_word),
+    .cw_valid(cw_valid),
+    .cw_ready(cw_ready),
+    .cw_last(cw_last),
+    .cw_beat(cw_beat),
+    .pack_write(pack_write),
+    .pack_read(pack_read),
+    .pack_write_addr(in_pack_addr),
+    .pack_read_addr(read_addr)
+);

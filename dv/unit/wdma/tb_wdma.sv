@@ -1,0 +1,683 @@
+// Unit testbench of izs_wdma: memory image, burst layout, block events and carry writes.
+`include "izs_defs.vh"
+
+module tb_wdma;
+
+  localparam int MAX_BEAMS = 8;
+  localparam int DATA_W = `IZS_AXI_DATA_W;
+  localparam int ADDR_W = `IZS_ADDR_W;
+  localparam int ID_W = `IZS_AXI_ID_W;
+  localparam logic [ADDR_W-1:0] MEM_BASE = 40'h34_0000_0000;
+  localparam logic [ADDR_W-1:0] CARRY_BASE = MEM_BASE + MAX_BEAMS * (40'd1 << 25);
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [DATA_W-1:0] data_t;
+
+  typedef struct {
+    int blk;
+    bit start_valid;
+    int start_pos;
+    bit start_cfg;
+    int end_pos;
+    int live;
+    bit any_live;
+    int snr;
+    int beats;
+  } block_t;
+
+  typedef struct {
+    int beam;
+    int pass;
+    bit running;
+    int blk;
+    int pos;  // next position
+    int left;  // samples left in the episode
+    bit have_block;
+    block_t cur;
+  } stream_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT SIGNALS
+  logic t1_valid = 0;
+  logic t1_ready;
+  logic [5:0] t1_beam = 0;
+  logic [1:0] t1_pass = 0;
+  logic [31:0] t1_blk = 0;
+  logic [9:0] t1_pos = 0;
+  logic [4:0] t1_trial = 0;
+  logic t1_half = 0;
+  logic [DATA_W-1:0] t1_data = 0;
+  logic t1_last = 0;
+  logic t1_start = 0;
+  logic t1_start_cfg = 0;
+  logic t1_close = 0;
+  logic t1_close_any = 0;
+  logic [15:0] t1_snr_thr = 0;
+  logic [10:0] t1_live_count = 0;
+  logic wb_valid;
+  logic wb_ready;
+  logic wb_kind;
+  logic [5:0] wb_beam;
+  logic [1:0] wb_pass;
+  logic [31:0] wb_blk;
+  logic wb_start_valid;
+  logic [9:0] wb_start_pos;
+  logic wb_start_cfg;
+  logic [9:0] wb_end_pos;
+  logic [10:0] wb_live_count;
+  logic wb_any_live;
+  logic wb_wr_err;
+  logic [15:0] wb_snr_thr;
+  logic cw_valid = 0;
+  logic cw_ready;
+  logic [ADDR_W-1:0] cw_addr = 0;
+  logic [2:0] cw_beat = 0;
+  logic [DATA_W-1:0] cw_data = 0;
+  logic cw_last = 0;
+  logic cwerr_valid;
+  logic [5:0] cwerr_beam;
+  logic [1:0] cwerr_pass;
+  logic [ID_W-1:0] awid;
+  logic [ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic awvalid;
+  logic awready;
+  logic [DATA_W-1:0] wdata;
+  logic [31:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic ev_wr_err;
+  logic arready_unused;
+  logic [ID_W-1:0] rid_unused;
+  logic [DATA_W-1:0] rdata_unused;
+  logic [1:0] rresp_unused;
+  logic rlast_unused;
+  logic rvalid_unused;
+
+  izs_wdma #(
+      .MAX_BEAMS(MAX_BEAMS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_mem_base(MEM_BASE),
+      .t1_valid(t1_valid),
+      .t1_ready(t1_ready),
+      .t1_beam(t1_beam),
+      .t1_pass(t1_pass),
+      .t1_blk(t1_blk),
+      .t1_pos(t1_pos),
+      .t1_trial(t1_trial),
+      .t1_half(t1_half),
+      .t1_data(t1_data),
+      .t1_last(t1_last),
+      .t1_start(t1_start),
+      .t1_start_cfg(t1_start_cfg),
+      .t1_close(t1_close),
+      .t1_close_any(t1_close_any),
+      .t1_snr_thr(t1_snr_thr),
+      .t1_live_count(t1_live_count),
+      .wb_valid(wb_valid),
+      .wb_ready(wb_ready),
+      .wb_kind(wb_kind),
+      .wb_beam(wb_beam),
+      .wb_pass(wb_pass),
+      .wb_blk(wb_blk),
+      .wb_start_valid(wb_start_valid),
+      .wb_start_pos(wb_start_pos),
+      .wb_start_cfg(wb_start_cfg),
+      .wb_end_pos(wb_end_pos),
+      .wb_live_count(wb_live_count),
+      .wb_any_live(wb_any_live),
+      .wb_wr_err(wb_wr_err),
+      .wb_snr_thr(wb_snr_thr),
+      .cw_valid(cw_valid),
+      .cw_ready(cw_ready),
+      .cw_addr(cw_addr),
+      .cw_beat(cw_beat),
+      .cw_data(cw_data),
+      .cw_last(cw_last),
+      .cwerr_valid(cwerr_valid),
+      .cwerr_beam(cwerr_beam),
+      .cwerr_pass(cwerr_pass),
+      .m_axi_awid(awid),
+      .m_axi_awaddr(awaddr),
+      .m_axi_awlen(awlen),
+      .m_axi_awsize(awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_awcache(awcache),
+      .m_axi_awprot(awprot),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_wdata(wdata),
+      .m_axi_wstrb(wstrb),
+      .m_axi_wlast(wlast),
+      .m_axi_wvalid(wvalid),
+      .m_axi_wready(wready),
+      .m_axi_bid(bid),
+      .m_axi_bresp(bresp),
+      .m_axi_bvalid(bvalid),
+      .m_axi_bready(bready),
+      .ev_wr_err(ev_wr_err)
+  );
+
+  izs_axi_mem_model #(
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W),
+      .DATA_W(DATA_W)
+  ) u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awid(awid),
+      .awaddr(awaddr),
+      .awlen(awlen),
+      .awsize(awsize),
+      .awburst(awburst),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata(wdata),
+      .wstrb(wstrb),
+      .wlast(wlast),
+      .wvalid(wvalid),
+      .wready(wready),
+      .bid(bid),
+      .bresp(bresp),
+      .bvalid(bvalid),
+      .bready(bready),
+      .arid('0),
+      .araddr('0),
+      .arlen('0),
+      .arsize(3'd5),
+      .arburst(2'b01),
+      .arvalid(1'b0),
+      .arready(arready_unused),
+      .rid(rid_unused),
+      .rdata(rdata_unused),
+      .rresp(rresp_unused),
+      .rlast(rlast_unused),
+      .rvalid(rvalid_unused),
+      .rready(1'b1)
+  );
+
+  // SETTINGS AND SCOREBOARD
+  int seed = 1;
+  bit random_mode = 0;
+  int errors = 0;
+  longint cycle = 0;
+  int t1_gap_pct = 0;
+  int wb_ready_pct = 100;
+  int n_carry = 0;
+
+  stream_t streams[$];
+  block_t done_q[MAX_BEAMS][4][$];
+  int open_q[MAX_BEAMS][4][$];
+  data_t image[addr_t];
+  longint beats_sent = 0;
+  int acked[MAX_BEAMS][4][4];
+  bit err_acc[MAX_BEAMS][4][4];
+  int cwerr_q[$];
+  int wr_err_b = 0;
+  int wr_err_events = 0;
+  int done_events = 0;
+  int open_events = 0;
+  int carry_sent = 0;
+  bit driver_done = 0;
+  bit reset_mid = 0;
+  bit carry_pause = 0;
+  bit carry_busy = 0;
+  int resets = 0;
+  longint wr_beats_base = 0;
+  bit carry_done = 0;
+  addr_t aw_q[$];
+  int aw_len_q[$];
+
+  function automatic addr_t block_addr(int beam, int pass, int slot, int trial, int pos, int half);
+    return MEM_BASE + ((((((addr_t'(beam) * 4 + addr_t'(pass)) * 4 + addr_t'(slot)) * 32 +
+                         addr_t'(trial)) * 1024 + addr_t'(pos)) * 64) + addr_t'(half * 32));
+  endfunction
+
+  function automatic data_t random_beat();
+    data_t d;
+    for (int i = 0; i < DATA_W / 32; i++) d[i*32+:32] = $urandom;
+    return d;
+  endfunction
+
+  // T1 DRIVER
+  // Inputs change at the falling edge and READY is sampled there, so the handshake does not
+  // depend on the simulator's ordering at the rising edge.
+  task automatic t1_slot();
+    @(negedge clk);
+    while (int'($urandom % 100) < t1_gap_pct) @(negedge clk);
+  endtask
+
+  task automatic put_beat();
+    t1_valid = 1;
+    while (!t1_ready) @(negedge clk);
+    @(posedge clk);
+    t1_valid <= 0;
+  endtask
+
+  task automatic send_sample(int index, bit start, bit start_cfg);
+    stream_t st;
+    int order[$];
+    int first;
+    int live;
+    int snr;
+    st = streams[index];
+    first = st.pass == 0 ? 0 : 16;
+    for (int j = first; j < 32; j++) begin
+      order.push_back(2 * j);
+      order.push_back(2 * j + 1);
+    end
+    order.shuffle();
+    live = ($urandom % 4 == 0) ? 0 : int'($urandom % 1025);
+    snr  = int'($urandom % 65536);
+    if (!st.have_block) begin
+      st.have_block = 1;
+      st.cur.blk = st.blk;
+      st.cur.start_valid = 0;
+      st.cur.start_pos = 0;
+      st.cur.start_cfg = 0;
+      st.cur.any_live = 0;
+      st.cur.snr = snr;
+      st.cur.beats = 0;
+      open_q[st.beam][st.pass].push_back(st.blk);
+    end
+    if (start) begin
+      st.cur.start_valid = 1;
+      st.cur.start_pos   = st.pos;
+      st.cur.start_cfg   = start_cfg;
+    end
+    st.cur.end_pos = st.pos;
+    st.cur.live = live;
+    st.cur.any_live = st.cur.any_live || live != 0;
+    for (int i = 0; i < order.size(); i++) begin
+      data_t d = random_beat();
+      t1_slot();
+      t1_beam = 6'(st.beam);
+      t1_pass = 2'(st.pass);
+      t1_blk = 32'(st.blk);
+      t1_pos = 10'(st.pos);
+      t1_trial = 5'(order[i] / 2);
+      t1_half = order[i] % 2;
+      t1_data = d;
+      t1_last = i == order.size() - 1;
+      t1_start = start;
+      t1_start_cfg = start_cfg;
+      t1_close = 0;
+      t1_close_any = 0;
+      t1_snr_thr = 16'(snr);
+      t1_live_count = 11'(live);
+      image[block_addr(st.beam, st.pass, st.blk%4, order[i]/2, st.pos, order[i]%2)] = d;
+      st.cur.beats++;
+      beats_sent++;
+      put_beat();
+    end
+    st.pos++;
+    if (st.pos == 1024) begin
+      done_q[st.beam][st.pass].push_back(st.cur);
+      st.have_block = 0;
+      st.pos = 0;
+      st.blk++;
+    end
+    streams[index] = st;
+  endtask
+
+  task automatic send_close(int index);
+    stream_t st;
+    st = streams[index];
+    t1_slot();
+    t1_beam = 6'(st.beam);
+    t1_pass = 2'(st.pass);
+    t1_blk = 32'(st.have_block ? st.blk : st.blk - 1);
+    t1_pos = 10'(st.pos == 0 ? 1023 : st.pos - 1);
+    t1_trial = 0;
+    t1_half = 0;
+    t1_last = 1;
+    t1_start = 0;
+    t1_close = 1;
+    t1_close_any = 1;
+    put_beat();
+    if (st.have_block) begin
+      done_q[st.beam][st.pass].push_back(st.cur);
+      st.have_block = 0;
+    end
+    st.running = 0;
+    st.blk += 2;
+    streams[index] = st;
+  endtask
+
+  task automatic start_episode(int index, int pos, int length);
+    streams[index].running = 1;
+    streams[index].pos = pos;
+    streams[index].left = length;
+    send_sample(index, 1, $urandom % 2);
+    streams[index].left--;
+  endtask
+
+  task automatic step(int index);
+    if (!streams[index].running) return;
+    if (streams[index].left == 0) begin
+      send_close(index);
+    end else begin
+      bit mid_start = random_mode && ($urandom % 50) == 0;
+      send_sample(index, mid_start, mid_start);
+      streams[index].left--;
+    end
+  endtask
+
+  function automatic void add_stream(int beam, int pass, int blk);
+    stream_t st;
+    st.beam = beam;
+    st.pass = pass;
+    st.running = 0;
+    st.blk = blk;
+    st.pos = 0;
+    st.left = 0;
+    st.have_block = 0;
+    streams.push_back(st);
+  endfunction
+
+  // CARRY DRIVER
+  task automatic send_carry();
+    int beam = $urandom % MAX_BEAMS;
+    int pass = $urandom % 4;
+    int trial = $urandom % 1024;
+    addr_t base = CARRY_BASE + ((addr_t'(beam) * 4 + addr_t'(pass)) * 1024 + addr_t'(trial)) * 256;
+    for (int beat = 0; beat < 8; beat++) begin
+      data_t d = random_beat();
+      @(negedge clk);
+      while (int'($urandom % 100) < 20) @(negedge clk);
+      cw_valid = 1;
+      cw_addr = base;
+      cw_beat = 3'(beat);
+      cw_data = d;
+      cw_last = beat == 7;
+      image[base+addr_t'(beat*32)] = d;
+      beats_sent++;
+      while (!cw_ready) @(negedge clk);
+      @(posedge clk);
+      cw_valid <= 0;
+    end
+    carry_sent++;
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  // Bursts and responses are still in flight when reset is asserted. Everything before it is
+  // forgotten, and the first beat after it is offered while reset is still low.
+  task automatic mid_reset();
+    carry_pause = 1;
+    while (carry_busy) @(posedge clk);
+    for (int n = 0; n < 500 && aw_q.size() == 0; n++) @(posedge clk);
+    rst_n <= 0;
+    repeat (3) @(posedge clk);
+    for (int i = 0; i < streams.size(); i++) begin
+      streams[i].running = 0;
+      streams[i].have_block = 0;
+      streams[i].blk += 4;
+    end
+    for (int b = 0; b < MAX_BEAMS; b++) begin
+      for (int p = 0; p < 4; p++) begin
+        done_q[b][p].delete();
+        open_q[b][p].delete();
+        for (int k = 0; k < 4; k++) begin
+          acked[b][p][k]   = 0;
+          err_acc[b][p][k] = 0;
+        end
+      end
+    end
+    cwerr_q.delete();
+    aw_q.delete();
+    aw_len_q.delete();
+    wr_err_b = 0;
+    wr_err_events = 0;
+    beats_sent = 0;
+    image.delete();
+    wr_beats_base = u_mem.wr_beats;
+    resets++;
+    fork
+      begin
+        while (!t1_valid) @(posedge clk);
+        @(posedge clk);
+        rst_n <= 1;
+      end
+    join_none
+    start_episode(0, 1000, 40);
+    carry_pause = 0;
+  endtask
+
+  // RESPONSE MONITOR
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (awvalid && awready) begin
+        aw_q.push_back(awaddr);
+        aw_len_q.push_back(int'(awlen) + 1);
+      end
+      if (bvalid && bready) begin
+        addr_t a;
+        addr_t rel;
+        int len;
+        a   = aw_q.pop_front();
+        len = aw_len_q.pop_front();
+        if (bresp[1]) wr_err_b++;
+        if (a >= CARRY_BASE) begin
+          rel = (a - CARRY_BASE) >> 8;
+          if (bresp[1]) cwerr_q.push_back(int'(rel >> 10));
+        end else begin
+          int beam;
+          int pass;
+          int slot;
+          rel  = a - MEM_BASE;
+          beam = int'(rel >> 25);
+          pass = int'((rel >> 23) & 3);
+          slot = int'((rel >> 21) & 3);
+          acked[beam][pass][slot] += len;
+          if (bresp[1]) err_acc[beam][pass][slot] = 1;
+        end
+      end
+      if (ev_wr_err) wr_err_events++;
+      if (cwerr_valid) begin
+        int expect_bp;
+        if (cwerr_q.size() == 0) begin
+          $error("cwerr with no failed carry write");
+          errors++;
+        end else begin
+          expect_bp = cwerr_q.pop_front();
+          if (int'({cwerr_beam, cwerr_pass}) != expect_bp) begin
+            $error("cwerr for %0d, expected %0d", {cwerr_beam, cwerr_pass}, expect_bp);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // EVENT MONITOR
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_ready <= 0;
+    end else begin
+      if (wb_valid && wb_ready) begin
+        int b;
+        int p;
+        b = int'(wb_beam);
+        p = int'(wb_pass);
+        if (wb_kind == `IZS_WB_OPEN) begin
+          open_events++;
+          if (open_q[b][p].size() == 0 || open_q[b][p][0] != int'(wb_blk)) begin
+            $error("unexpected OPEN beam %0d pass %0d block %0d", b, p, wb_blk);
+            errors++;
+          end else begin
+            void'(open_q[b][p].pop_front());
+          end
+        end else begin
+          block_t e;
+          int slot;
+          done_events++;
+          if (done_q[b][p].size() == 0) begin
+            $error("unexpected DONE beam %0d pass %0d block %0d", b, p, wb_blk);
+            errors++;
+          end else begin
+            e = done_q[b][p].pop_front();
+            slot = e.blk % 4;
+            if (int'(wb_blk) != e.blk || wb_start_valid != e.start_valid ||
+                (e.start_valid && (int'(wb_start_pos) != e.start_pos ||
+                                   wb_start_cfg != e.start_cfg)) ||
+                int'(wb_end_pos) != e.end_pos || int'(wb_live_count) != e.live ||
+                wb_any_live != e.any_live || int'(wb_snr_thr) != e.snr) begin
+              $error(
+                  "DONE beam %0d pass %0d: blk %0d/%0d start %0d.%0d.%0d/%0d.%0d.%0d end %0d/%0d live %0d/%0d any %0d/%0d snr %0d/%0d",
+                  b, p, wb_blk, e.blk, wb_start_valid, wb_start_pos, wb_start_cfg, e.start_valid,
+                  e.start_pos, e.start_cfg, wb_end_pos, e.end_pos, wb_live_count, e.live,
+                  wb_any_live, e.any_live, wb_snr_thr, e.snr);
+              errors++;
+            end
+            if (acked[b][p][slot] != e.beats) begin
+              $error("DONE beam %0d pass %0d block %0d with %0d of %0d beats acknowledged", b, p,
+                     e.blk, acked[b][p][slot], e.beats);
+              errors++;
+            end
+            if (wb_wr_err != err_acc[b][p][slot]) begin
+              $error("DONE beam %0d pass %0d block %0d write error %0d, expected %0d", b, p, e.blk,
+                     wb_wr_err, err_acc[b][p][slot]);
+              errors++;
+            end
+            acked[b][p][slot]   = 0;
+            err_acc[b][p][slot] = 0;
+          end
+        end
+      end
+      wb_ready <= int'($urandom % 100) < wb_ready_pct;
+    end
+  end
+
+  function automatic bit queues_empty();
+    for (int b = 0; b < MAX_BEAMS; b++) begin
+      for (int p = 0; p < 4; p++) begin
+        if (done_q[b][p].size() != 0 || open_q[b][p].size() != 0) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // RUN
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if ($test$plusargs("RANDOM")) random_mode = 1;
+    if ($test$plusargs("RESET")) reset_mid = 1;
+    void'($urandom(seed));
+    if (random_mode) begin
+      t1_gap_pct = 30;
+      wb_ready_pct = 80;
+      n_carry = 60;
+      u_mem.aw_ready_pct = 60;
+      u_mem.w_ready_pct = 70;
+      u_mem.wr_lat_min = 5;
+      u_mem.wr_lat_max = 300;
+      u_mem.wr_err_pct = 3;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    @(posedge clk);
+    fork
+      begin
+        if (!random_mode) begin
+          add_stream(5, 0, 0);
+          add_stream(3, 1, 7);
+          add_stream(0, 3, 2);
+          add_stream(6, 2, 0);
+          start_episode(0, 1020, 1030);
+          start_episode(1, 1000, 40);
+          start_episode(2, 1020, 20);
+          start_episode(3, 1021, 11);
+        end else begin
+          for (int b = 0; b < MAX_BEAMS; b++) begin
+            for (int p = 0; p < 4; p++) begin
+              if ($urandom % 2) add_stream(b, p, $urandom % 8);
+            end
+          end
+        end
+        for (int rounds = 0; rounds < (random_mode ? 900 : 1100); rounds++) begin
+          int i;
+          if (reset_mid && rounds == 450) mid_reset();
+          i = $urandom % streams.size();
+          if (random_mode && !streams[i].running && ($urandom % 4) == 0) begin
+            int pos;
+            pos = ($urandom % 2) ? 1024 - 1 - int'($urandom % 24) : int'($urandom % 1024);
+            start_episode(i, pos, 1 + $urandom % 60);
+          end else if (!random_mode) begin
+            for (int k = 0; k < streams.size(); k++) step(k);
+          end else begin
+            step(i);
+          end
+        end
+        for (int i = 0; i < streams.size(); i++) begin
+          if (streams[i].running) send_close(i);
+        end
+        driver_done = 1;
+      end
+      begin
+        for (int i = 0; i < n_carry; i++) begin
+          repeat ($urandom % 200) @(posedge clk);
+          while (carry_pause) @(posedge clk);
+          carry_busy = 1;
+          send_carry();
+          carry_busy = 0;
+        end
+        carry_done = 1;
+      end
+      begin
+        while (cycle < 3000000) @(posedge clk);
+        $fatal(1, "watchdog: driver %0d carry %0d after %0d cycles", driver_done, carry_done,
+               cycle);
+      end
+    join_any
+    while (!(driver_done && carry_done)) @(posedge clk);
+    while (!queues_empty() || aw_q.size() != 0) begin
+      @(posedge clk);
+      if (cycle > 3000000) $fatal(1, "watchdog: events still due after %0d cycles", cycle);
+    end
+    repeat (50) @(posedge clk);
+
+    // final memory image
+    foreach (image[a]) begin
+      if (u_mem.peek(a) !== image[a]) begin
+        $error("memory at %h differs from the expected image", a);
+        errors++;
+      end
+    end
+    if (reset_mid && resets == 0) begin
+      $error("no reset happened in mid-traffic");
+      errors++;
+    end
+    if (u_mem.wr_beats - wr_beats_base != beats_sent) begin
+      $error("%0d beats written to memory, %0d sent", u_mem.wr_beats - wr_beats_base, beats_sent);
+      errors++;
+    end
+    if (wr_err_events != wr_err_b || cwerr_q.size() != 0) begin
+      $error("ev_wr_err %0d, error responses %0d, cwerr left %0d", wr_err_events, wr_err_b,
+             cwerr_q.size());
+      errors++;
+    end
+    if (u_mem.protocol_errors != 0) errors++;
+    $display(
+        "wdma: %0d beats, %0d bursts, %0d OPEN, %0d DONE, %0d carry records, %0d write errors, %0d cycles",
+        beats_sent, u_mem.wr_bursts, open_events, done_events, carry_sent, wr_err_b, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

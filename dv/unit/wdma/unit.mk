@@ -1,0 +1,5 @@
+TESTS += wdma_basic wdma_random wdma_reset
+QUICK_TESTS += wdma_random
+$(eval $(call sim_test,wdma_basic,dv/unit/wdma/files.f,tb_wdma,))
+$(eval $(call sim_test,wdma_random,dv/unit/wdma/files.f,tb_wdma,+RANDOM))
+$(eval $(call sim_test,wdma_reset,dv/unit/wdma/files.f,tb_wdma,+RANDOM +RESET))
