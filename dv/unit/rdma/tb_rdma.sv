@@ -1,0 +1,562 @@
+// Unit testbench of izs_rdma against a sparse AXI memory and a tree2 fill model.
+`include "izs_defs.vh"
+
+module tb_rdma;
+
+  localparam int MAX_BEAMS = 8;
+  localparam int DATA_W = `IZS_AXI_DATA_W;
+  localparam int ADDR_W = `IZS_ADDR_W;
+  localparam int ID_W = `IZS_AXI_ID_W;
+  localparam logic [ADDR_W-1:0] MEM_BASE = 40'h12_3450_0000;
+  localparam logic [ADDR_W-1:0] CARRY_BASE = MEM_BASE + MAX_BEAMS * (40'd1 << 25);
+
+  typedef struct {
+    logic [3:0] tag;
+    logic [5:0] beam;
+    logic [1:0] pass;
+    logic [31:0] blk;
+    logic [4:0] tile;
+    logic [1:0] slot_prev;
+    logic [1:0] slot_cur;
+    logic [11:0] vstart;
+    logic [11:0] vend;
+    bit last_tile;
+    bit cold;
+    bit tile_err[256];  // injected error per tile burst
+    bit carry_err[32];
+    bit expect_err;
+  } cmd_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT SIGNALS
+  logic tc_valid;
+  logic tc_ready;
+  logic [3:0] tc_tag;
+  logic [5:0] tc_beam;
+  logic [1:0] tc_pass;
+  logic [31:0] tc_blk;
+  logic [4:0] tc_tile;
+  logic [1:0] tc_slot_prev;
+  logic [1:0] tc_slot_cur;
+  logic [11:0] tc_vstart;
+  logic [11:0] tc_vend;
+  logic tc_last_tile;
+  logic tc_cold;
+  logic rf_valid;
+  logic [3:0] rf_tag;
+  logic rf_last_tile;
+  logic rerr_valid;
+  logic [3:0] rerr_tag;
+  logic f_valid;
+  logic [10:0] f_pos;
+  logic f_half;
+  logic [DATA_W-1:0] f_data;
+  logic f_done;
+  logic [3:0] td_tag;
+  logic [4:0] td_tile;
+  logic td_last_tile;
+  logic td_rd_err;
+  logic t2_lo_free;
+  logic t2_hi_free;
+  logic cr_valid;
+  logic cr_ready;
+  logic [3:0] cr_tag;
+  logic [4:0] cr_tile;
+  logic [4:0] cr_trial;
+  logic [2:0] cr_beat;
+  logic [DATA_W-1:0] cr_data;
+  logic cr_err;
+  logic cr_cold;
+  logic [ID_W-1:0] arid;
+  logic [ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic arvalid;
+  logic arready;
+  logic [ID_W-1:0] rid;
+  logic [DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+  logic ev_rd_err;
+  logic awready_unused;
+  logic wready_unused;
+  logic [ID_W-1:0] bid_unused;
+  logic [1:0] bresp_unused;
+  logic bvalid_unused;
+
+  izs_rdma #(
+      .MAX_BEAMS(MAX_BEAMS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_mem_base(MEM_BASE),
+      .tc_valid(tc_valid),
+      .tc_ready(tc_ready),
+      .tc_tag(tc_tag),
+      .tc_beam(tc_beam),
+      .tc_pass(tc_pass),
+      .tc_blk(tc_blk),
+      .tc_tile(tc_tile),
+      .tc_slot_prev(tc_slot_prev),
+      .tc_slot_cur(tc_slot_cur),
+      .tc_vstart(tc_vstart),
+      .tc_vend(tc_vend),
+      .tc_last_tile(tc_last_tile),
+      .tc_cold(tc_cold),
+      .rf_valid(rf_valid),
+      .rf_tag(rf_tag),
+      .rf_last_tile(rf_last_tile),
+      .rerr_valid(rerr_valid),
+      .rerr_tag(rerr_tag),
+      .f_valid(f_valid),
+      .f_pos(f_pos),
+      .f_half(f_half),
+      .f_data(f_data),
+      .f_done(f_done),
+      .td_tag(td_tag),
+      .td_tile(td_tile),
+      .td_last_tile(td_last_tile),
+      .td_rd_err(td_rd_err),
+      .t2_lo_free(t2_lo_free),
+      .t2_hi_free(t2_hi_free),
+      .cr_valid(cr_valid),
+      .cr_ready(cr_ready),
+      .cr_tag(cr_tag),
+      .cr_tile(cr_tile),
+      .cr_trial(cr_trial),
+      .cr_beat(cr_beat),
+      .cr_data(cr_data),
+      .cr_err(cr_err),
+      .cr_cold(cr_cold),
+      .m_axi_arid(arid),
+      .m_axi_araddr(araddr),
+      .m_axi_arlen(arlen),
+      .m_axi_arsize(arsize),
+      .m_axi_arburst(arburst),
+      .m_axi_arcache(arcache),
+      .m_axi_arprot(arprot),
+      .m_axi_arvalid(arvalid),
+      .m_axi_arready(arready),
+      .m_axi_rid(rid),
+      .m_axi_rdata(rdata),
+      .m_axi_rresp(rresp),
+      .m_axi_rlast(rlast),
+      .m_axi_rvalid(rvalid),
+      .m_axi_rready(rready),
+      .ev_rd_err(ev_rd_err)
+  );
+
+  izs_axi_mem_model #(
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W),
+      .DATA_W(DATA_W)
+  ) u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awid('0),
+      .awaddr('0),
+      .awlen('0),
+      .awsize(3'd5),
+      .awburst(2'b01),
+      .awvalid(1'b0),
+      .awready(awready_unused),
+      .wdata('0),
+      .wstrb('1),
+      .wlast(1'b0),
+      .wvalid(1'b0),
+      .wready(wready_unused),
+      .bid(bid_unused),
+      .bresp(bresp_unused),
+      .bvalid(bvalid_unused),
+      .bready(1'b1),
+      .arid(arid),
+      .araddr(araddr),
+      .arlen(arlen),
+      .arsize(arsize),
+      .arburst(arburst),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rid(rid),
+      .rdata(rdata),
+      .rresp(rresp),
+      .rlast(rlast),
+      .rvalid(rvalid),
+      .rready(rready)
+  );
+
+  // SETTINGS
+  int seed = 1;
+  bit random_mode = 0;
+  bit reset_mid = 0;
+  int resets = 0;
+  int n_tiles = 12;
+  int cr_ready_pct = 100;
+  int tc_gap_pct = 0;
+  int free_delay_max = 0;
+  int errors = 0;
+  longint cycle = 0;
+
+  // EXPECTATION QUEUES
+  cmd_t sent_q[$];  // commands handed to the DUT, oldest first, until their fill completes
+  cmd_t carry_q[$];  // commands whose carry records are still due
+  bit seen[2048][2];
+  int fill_count = 0;
+  int tile_first_cycle = -1;
+  longint tile_start_cycle = 0;
+  longint fill_cycles_total = 0;
+  longint fill_beats_total = 0;
+  int tiles_done = 0;
+  int carry_trial = 0;
+  int carry_beat = 0;
+  int rd_err_events = 0;
+  int expected_rd_err_events = 0;
+
+  function automatic logic [ADDR_W-1:0] tile_addr(cmd_t c, int pos, int half);
+    logic [1:0] slot = pos < 1024 ? c.slot_prev : c.slot_cur;
+    logic [ADDR_W-1:0] offset;
+    offset = (((((ADDR_W'(c.beam) * 4 + ADDR_W'(c.pass)) * 4 + ADDR_W'(slot)) * 32 + ADDR_W'(c.tile))
+               * 1024 + ADDR_W'(pos % 1024)) * 64) + ADDR_W'(half * 32);
+    return MEM_BASE + offset;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] carry_addr(cmd_t c, int trial, int beat);
+    return CARRY_BASE + (((ADDR_W'(c.beam) * 4 + ADDR_W'(c.pass)) * 1024 + ADDR_W'(c.tile) * 32 +
+                          ADDR_W'(trial)) * 256) + ADDR_W'(beat * 32);
+  endfunction
+
+  function automatic bit in_range(cmd_t c, int pos);
+    return pos >= int'(c.vstart) && pos <= int'(c.vend);
+  endfunction
+
+  function automatic bit burst_read(cmd_t c, int g);
+    return (8 * g + 7) >= int'(c.vstart) && (8 * g) <= int'(c.vend);
+  endfunction
+
+  function automatic cmd_t make_cmd(int index);
+    cmd_t c;
+    int   kind;
+    c.tag = 4'($urandom);
+    c.beam = 6'($urandom % MAX_BEAMS);
+    c.pass = random_mode ? 2'($urandom) : 2'd0;
+    c.blk = $urandom;
+    c.tile = c.pass == 0 ? 5'(index % 32) : 5'(16 + index % 16);
+    c.slot_prev = 2'(c.blk - 1);
+    c.slot_cur = 2'(c.blk);
+    c.vstart = 12'd0;
+    c.vend = 12'd2047;
+    c.last_tile = ($urandom % 4) == 0;
+    c.cold = random_mode && ($urandom % 5) == 0;
+    if (random_mode) begin
+      kind = $urandom % 8;
+      case (kind)
+        0: c.vstart = 12'(1024 + $urandom % 1024);
+        1: c.vstart = 12'($urandom % 1024);
+        2: c.vend = 12'(1024 + $urandom % 1024);
+        3: begin
+          c.vstart = 12'($urandom % 2048);
+          c.vend   = 12'($urandom % 2048);
+        end
+        4: c.vstart = 12'd1024;
+        default: ;
+      endcase
+    end
+    c.expect_err = 0;
+    for (int g = 0; g < 256; g++) c.tile_err[g] = 0;
+    for (int t = 0; t < 32; t++) c.carry_err[t] = 0;
+    if (random_mode && ($urandom % 3) == 0) begin
+      int g = $urandom % 256;
+      c.tile_err[g] = 1;
+      if (burst_read(c, g)) begin
+        c.expect_err = 1;
+      end else begin
+        c.tile_err[g] = 0;
+      end
+    end
+    if (random_mode && !c.cold && ($urandom % 3) == 0) begin
+      int t = $urandom % 32;
+      c.carry_err[t] = 1;
+    end
+    return c;
+  endfunction
+
+  // COMMAND DRIVER
+  cmd_t pending_q[$];
+  initial begin
+    tc_valid = 0;
+    tc_tag = 0;
+    tc_beam = 0;
+    tc_pass = 0;
+    tc_blk = 0;
+    tc_tile = 0;
+    tc_slot_prev = 0;
+    tc_slot_cur = 0;
+    tc_vstart = 0;
+    tc_vend = 0;
+    tc_last_tile = 0;
+    tc_cold = 0;
+  end
+
+  // Commands are offered through reset too, so one is taken in the first cycle after it.
+  always @(posedge clk) begin
+    begin
+      if (rst_n && tc_valid && tc_ready) begin
+        for (int g = 0; g < 256; g++) begin
+          if (pending_q[0].tile_err[g]) begin
+            u_mem.inject_rd_err(tile_addr(pending_q[0], 8 * g, 0), ($urandom % 2) ? 2'b10 : 2'b11);
+          end
+        end
+        for (int t = 0; t < 32; t++) begin
+          if (pending_q[0].carry_err[t]) u_mem.inject_rd_err(carry_addr(pending_q[0], t, 0), 2'b10);
+        end
+        sent_q.push_back(pending_q[0]);
+        carry_q.push_back(pending_q[0]);
+        pending_q.pop_front();
+        tc_valid <= 0;
+      end
+      if (!tc_valid || tc_ready) begin
+        if (pending_q.size() > 0 && int'($urandom % 100) >= tc_gap_pct) begin
+          tc_valid <= 1;
+          tc_tag <= pending_q[0].tag;
+          tc_beam <= pending_q[0].beam;
+          tc_pass <= pending_q[0].pass;
+          tc_blk <= pending_q[0].blk;
+          tc_tile <= pending_q[0].tile;
+          tc_slot_prev <= pending_q[0].slot_prev;
+          tc_slot_cur <= pending_q[0].slot_cur;
+          tc_vstart <= pending_q[0].vstart;
+          tc_vend <= pending_q[0].vend;
+          tc_last_tile <= pending_q[0].last_tile;
+          tc_cold <= pending_q[0].cold;
+        end
+      end
+    end
+  end
+
+  // TREE2 FILL MODEL
+  int lo_wait = 0;
+  int hi_wait = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t2_lo_free <= 0;
+      t2_hi_free <= 0;
+      lo_wait = 5;
+      hi_wait = 9;
+    end else begin
+      if (f_done) begin
+        t2_lo_free <= 0;
+        t2_hi_free <= 0;
+        lo_wait = free_delay_max > 0 ? int'($urandom % free_delay_max) : 0;
+        hi_wait = lo_wait + (free_delay_max > 0 ? int'($urandom % free_delay_max) : 0);
+      end else begin
+        if (lo_wait > 0) lo_wait--;
+        else t2_lo_free <= 1;
+        if (hi_wait > 0) hi_wait--;
+        else t2_hi_free <= 1;
+      end
+    end
+  end
+
+  // FILL CHECK
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (f_valid) begin
+        cmd_t c;
+        logic [DATA_W-1:0] expect_data;
+        int pos;
+        pos = int'(f_pos);
+        if (sent_q.size() == 0) begin
+          $error("fill beat with no tile command outstanding");
+          errors++;
+        end else begin
+          c = sent_q[0];
+          if (fill_count == 0) tile_first_cycle = int'(cycle);
+          if (pos < 1024 && !t2_lo_free || pos >= 1024 && !t2_hi_free) begin
+            $error("fill beat at %0d while its half is not free", pos);
+            errors++;
+          end
+          if (seen[pos][f_half]) begin
+            $error("fill beat %0d.%0d written twice", pos, f_half);
+            errors++;
+          end
+          seen[pos][f_half] = 1;
+          fill_count++;
+          if (!in_range(c, pos)) expect_data = '0;
+          else expect_data = u_mem.peek(tile_addr(c, pos, int'(f_half)));
+          if (!c.tile_err[pos/8] && f_data !== expect_data) begin
+            $error("fill data mismatch at tile %0d pos %0d half %0d", c.tile, pos, f_half);
+            errors++;
+          end
+        end
+      end
+      if (f_done) begin
+        cmd_t c;
+        c = sent_q[0];
+        if (fill_count != 4096) begin
+          $error("tile %0d filled %0d beats", c.tile, fill_count);
+          errors++;
+        end
+        if (td_tag !== c.tag || td_tile !== c.tile || td_last_tile !== c.last_tile ||
+            td_rd_err !== c.expect_err) begin
+          $error("tile descriptor mismatch: tag %0d/%0d tile %0d/%0d last %0d/%0d err %0d/%0d",
+                 td_tag, c.tag, td_tile, c.tile, td_last_tile, c.last_tile, td_rd_err,
+                 c.expect_err);
+          errors++;
+        end
+        if (!rf_valid || rf_tag !== c.tag || rf_last_tile !== c.last_tile) begin
+          $error("rf pulse mismatch");
+          errors++;
+        end
+        if (rerr_valid !== c.expect_err || (rerr_valid && rerr_tag !== c.tag)) begin
+          $error("rerr mismatch: %0d, expected %0d", rerr_valid, c.expect_err);
+          errors++;
+        end
+        if (c.expect_err) expected_rd_err_events++;
+        fill_cycles_total += cycle - longint'(tile_first_cycle) + 1;
+        fill_beats_total += 4096;
+        fill_count = 0;
+        tiles_done++;
+        for (int p = 0; p < 2048; p++) begin
+          seen[p][0] = 0;
+          seen[p][1] = 0;
+        end
+        sent_q.pop_front();
+      end else if (rf_valid || rerr_valid) begin
+        $error("rf or rerr without f_done");
+        errors++;
+      end
+      if (ev_rd_err) rd_err_events++;
+    end
+  end
+
+  // CARRY CHECK
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cr_ready <= 0;
+    end else begin
+      if (cr_valid && cr_ready) begin
+        cmd_t c;
+        if (carry_q.size() == 0) begin
+          $error("carry beat with no command");
+          errors++;
+        end else begin
+          c = carry_q[0];
+          if (cr_tag !== c.tag || cr_tile !== c.tile || cr_trial !== 5'(carry_trial)) begin
+            $error("carry record order: tag %0d/%0d tile %0d/%0d trial %0d/%0d", cr_tag, c.tag,
+                   cr_tile, c.tile, cr_trial, carry_trial);
+            errors++;
+          end
+          if (c.cold || c.carry_err[carry_trial]) begin
+            if (cr_beat !== 3'd7 || cr_cold !== c.cold || cr_err !== c.carry_err[carry_trial]) begin
+              $error("short carry record wrong: beat %0d cold %0d err %0d", cr_beat, cr_cold,
+                     cr_err);
+              errors++;
+            end
+            if (c.carry_err[carry_trial]) expected_rd_err_events++;
+            carry_beat = 8;
+          end else begin
+            if (cr_beat !== 3'(carry_beat) || cr_cold || cr_err || cr_data !== u_mem.peek(
+                    carry_addr(c, carry_trial, carry_beat)
+                )) begin
+              $error("carry beat wrong: trial %0d beat %0d/%0d", carry_trial, cr_beat, carry_beat);
+              errors++;
+            end
+            carry_beat++;
+          end
+          if (carry_beat == 8) begin
+            carry_beat = 0;
+            carry_trial++;
+            if (carry_trial == 32) begin
+              carry_trial = 0;
+              carry_q.pop_front();
+            end
+          end
+        end
+      end
+      cr_ready <= int'($urandom % 100) < cr_ready_pct;
+    end
+  end
+
+  // RUN
+  initial begin
+    longint limit;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if ($test$plusargs("RANDOM")) random_mode = 1;
+    if ($test$plusargs("RESET")) reset_mid = 1;
+    void'($urandom(seed));
+    if (random_mode) begin
+      n_tiles = 24;
+      cr_ready_pct = 70;
+      tc_gap_pct = 30;
+      free_delay_max = 600;
+      u_mem.set_rd_latency(30, 700);
+      u_mem.ar_ready_pct = 70;
+      u_mem.r_valid_pct  = 80;
+      u_mem.interleave   = 1;
+    end else begin
+      u_mem.interleave = 0;
+    end
+    for (int i = 0; i < n_tiles; i++) pending_q.push_back(make_cmd(i));
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    limit = 20000 * longint'(n_tiles) + 10000;
+    while (tiles_done < n_tiles || carry_q.size() > 0 || pending_q.size() > 0) begin
+      @(posedge clk);
+      if (reset_mid && resets < 3 && pending_q.size() > 2 && fill_count > 100 + 1000 * resets) begin
+        // reset in mid-fill: everything in flight is lost, and the next command starts clean
+        rst_n <= 0;
+        repeat (3) @(posedge clk);
+        u_mem.clear_injections();
+        n_tiles -= sent_q.size();
+        sent_q.delete();
+        carry_q.delete();
+        for (int p = 0; p < 2048; p++) begin
+          seen[p][0] = 0;
+          seen[p][1] = 0;
+        end
+        fill_count = 0;
+        carry_trial = 0;
+        carry_beat = 0;
+        rd_err_events = 0;
+        expected_rd_err_events = 0;
+        resets++;
+        while (!tc_valid) @(posedge clk);
+        rst_n <= 1;
+      end
+      if (cycle > limit) begin
+        $fatal(1, "watchdog: %0d of %0d tiles after %0d cycles", tiles_done, n_tiles, cycle);
+      end
+    end
+    repeat (20) @(posedge clk);
+    if (rd_err_events != expected_rd_err_events) begin
+      $error("ev_rd_err pulses %0d, expected %0d", rd_err_events, expected_rd_err_events);
+      errors++;
+    end
+    $display("rdma: %0d tiles, %0d fill beats in %0d fill cycles, %0.3f beats per cycle",
+             tiles_done, fill_beats_total, fill_cycles_total,
+             real'(fill_beats_total) / real'(fill_cycles_total));
+    $display("rdma: peak reads outstanding %0d, read bursts %0d", u_mem.rd_outstanding_peak,
+             u_mem.rd_bursts);
+    if (reset_mid && resets == 0) begin
+      $error("no reset happened in mid-fill");
+      errors++;
+    end
+    if (!random_mode && u_mem.rd_outstanding_peak != 32) begin
+      $error("peak reads outstanding %0d, expected 32", u_mem.rd_outstanding_peak);
+      errors++;
+    end
+    if (u_mem.protocol_errors != 0) errors++;
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
