@@ -1,0 +1,762 @@
+// Unit testbench of izs_sched: release order, tiles, descriptors, buffer rings and shedding.
+`include "izs_defs.vh"
+
+module tb_sched;
+
+  localparam int MAX_BEAMS = 8;
+  localparam int STREAMS = MAX_BEAMS * 4;
+
+  typedef enum int {
+    J_QUEUED,
+    J_DISPATCHED,
+    J_FILLED,
+    J_DONE,
+    J_SHED
+  } jstate_t;
+
+  typedef struct {
+    int beam;
+    int pass;
+    int blk;
+    int epoch;
+    jstate_t state;
+    int tag;
+    bit killed;
+    int vstart;
+    int vend;
+    bit mem_err;
+    bit partial;
+    bit cfg_edge;
+    bit fresh;
+    int snr;
+    int live;
+    bit any_live;
+    bit cold;
+  } job_t;
+
+  typedef struct {
+    bit valid;
+    int blk;
+    bit start_valid;
+    int start_pos;
+    bit start_cfg;
+    bit wr_err;
+  } hist_t;
+
+  typedef struct {
+    bit kill;
+    int tag;
+    int beam;
+    int pass;
+    int blk;
+  } shed_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT SIGNALS
+  logic cfg_stop_req = 0;
+  logic ing_boundary = 0;
+  logic st_drained;
+  logic st_stopping;
+  logic ev_stopped;
+  logic ev_shed;
+  logic wb_valid = 0;
+  logic wb_ready;
+  logic wb_kind = 0;
+  logic [5:0] wb_beam = 0;
+  logic [1:0] wb_pass = 0;
+  logic [31:0] wb_blk = 0;
+  logic wb_start_valid = 0;
+  logic [9:0] wb_start_pos = 0;
+  logic wb_start_cfg = 0;
+  logic [9:0] wb_end_pos = 0;
+  logic [10:0] wb_live_count = 0;
+  logic wb_any_live = 0;
+  logic wb_wr_err = 0;
+  logic [15:0] wb_snr_thr = 0;
+  logic cwerr_valid = 0;
+  logic [5:0] cwerr_beam = 0;
+  logic [1:0] cwerr_pass = 0;
+  logic tc_valid;
+  logic tc_ready = 0;
+  logic [3:0] tc_tag;
+  logic [5:0] tc_beam;
+  logic [1:0] tc_pass;
+  logic [31:0] tc_blk;
+  logic [4:0] tc_tile;
+  logic [1:0] tc_slot_prev;
+  logic [1:0] tc_slot_cur;
+  logic [11:0] tc_vstart;
+  logic [11:0] tc_vend;
+  logic tc_last_tile;
+  logic tc_cold;
+  logic rf_valid = 0;
+  logic [3:0] rf_tag = 0;
+  logic rf_last_tile = 0;
+  logic jd_valid;
+  logic jd_ready = 0;
+  logic [3:0] jd_tag;
+  logic [5:0] jd_beam;
+  logic [1:0] jd_pass;
+  logic [31:0] jd_blk;
+  logic [15:0] jd_snr_thr;
+  logic [10:0] jd_live_count;
+  logic jd_any_live;
+  logic [7:0] jd_flags;
+  logic [11:0] jd_vstart;
+  logic [11:0] jd_vend;
+  logic [4:0] jd_first_tile;
+  logic jc_valid = 0;
+  logic [3:0] jc_tag = 0;
+  logic sh_valid;
+  logic [5:0] sh_beam;
+  logic [1:0] sh_pass;
+  logic [31:0] sh_blk;
+  logic kill_valid;
+  logic [3:0] kill_tag;
+
+  izs_sched #(
+      .MAX_BEAMS(MAX_BEAMS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_stop_req(cfg_stop_req),
+      .ing_boundary(ing_boundary),
+      .st_drained(st_drained),
+      .st_stopping(st_stopping),
+      .ev_stopped(ev_stopped),
+      .ev_shed(ev_shed),
+      .wb_valid(wb_valid),
+      .wb_ready(wb_ready),
+      .wb_kind(wb_kind),
+      .wb_beam(wb_beam),
+      .wb_pass(wb_pass),
+      .wb_blk(wb_blk),
+      .wb_start_valid(wb_start_valid),
+      .wb_start_pos(wb_start_pos),
+      .wb_start_cfg(wb_start_cfg),
+      .wb_end_pos(wb_end_pos),
+      .wb_live_count(wb_live_count),
+      .wb_any_live(wb_any_live),
+      .wb_wr_err(wb_wr_err),
+      .wb_snr_thr(wb_snr_thr),
+      .cwerr_valid(cwerr_valid),
+      .cwerr_beam(cwerr_beam),
+      .cwerr_pass(cwerr_pass),
+      .tc_valid(tc_valid),
+      .tc_ready(tc_ready),
+      .tc_tag(tc_tag),
+      .tc_beam(tc_beam),
+      .tc_pass(tc_pass),
+      .tc_blk(tc_blk),
+      .tc_tile(tc_tile),
+      .tc_slot_prev(tc_slot_prev),
+      .tc_slot_cur(tc_slot_cur),
+      .tc_vstart(tc_vstart),
+      .tc_vend(tc_vend),
+      .tc_last_tile(tc_last_tile),
+      .tc_cold(tc_cold),
+      .rf_valid(rf_valid),
+      .rf_tag(rf_tag),
+      .rf_last_tile(rf_last_tile),
+      .rerr_valid(1'b0),
+      .rerr_tag(4'd0),
+      .jd_valid(jd_valid),
+      .jd_ready(jd_ready),
+      .jd_tag(jd_tag),
+      .jd_beam(jd_beam),
+      .jd_pass(jd_pass),
+      .jd_blk(jd_blk),
+      .jd_snr_thr(jd_snr_thr),
+      .jd_live_count(jd_live_count),
+      .jd_any_live(jd_any_live),
+      .jd_flags(jd_flags),
+      .jd_vstart(jd_vstart),
+      .jd_vend(jd_vend),
+      .jd_first_tile(jd_first_tile),
+      .jc_valid(jc_valid),
+      .jc_tag(jc_tag),
+      .sh_valid(sh_valid),
+      .sh_beam(sh_beam),
+      .sh_pass(sh_pass),
+      .sh_blk(sh_blk),
+      .kill_valid(kill_valid),
+      .kill_tag(kill_tag)
+  );
+
+  // MODEL STATE
+  int seed = 1;
+  string scenario = "flow";
+  int errors = 0;
+  longint cycle = 0;
+  int epoch = 0;
+  job_t jobs[$];  // every released job, release order
+  int next_dispatch = 0;  // index in jobs of the next job expected to dispatch
+  int cur_job = -1;  // job whose tiles are being offered
+  int cur_tile = 0;
+  int killed_tiles = 0;
+  bit tc_valid_prev = 0;
+  hist_t hist[STREAMS];
+  bit cold_pending[STREAMS];
+  shed_t shed_q[$];
+  int sheds_seen = 0;
+  int resets = 0;
+  int kills_seen = 0;
+  int tiles_seen = 0;
+  int jobs_done = 0;
+  bit freeze = 0;
+  int tc_ready_pct = 100;
+  int fill_lat = 20;
+  int jc_lat = 40;
+  bit cand_hold = 0;
+
+  function automatic int sp(int beam, int pass);
+    return beam * 4 + pass;
+  endfunction
+
+  function automatic int find_job(int beam, int pass, int blk);
+    for (int i = jobs.size() - 1; i >= 0; i--) begin
+      if (jobs[i].beam == beam && jobs[i].pass == pass && jobs[i].blk == blk) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit holding(int i);
+    return i >= 0 && (jobs[i].state == J_QUEUED || jobs[i].state == J_DISPATCHED);
+  endfunction
+
+  function automatic void expect_shed(int i);
+    shed_t s;
+    s.kill = jobs[i].state == J_DISPATCHED;
+    s.tag  = jobs[i].tag;
+    s.beam = jobs[i].beam;
+    s.pass = jobs[i].pass;
+    s.blk  = jobs[i].blk;
+    if (s.kill) jobs[i].killed = 1;
+    jobs[i].state = J_SHED;
+    cold_pending[sp(s.beam, s.pass)] = 1;
+    shed_q.push_back(s);
+  endfunction
+
+  // Release of block blk: the descriptor follows from this block and the one before it.
+  function automatic void release_job(int beam, int pass, int blk, bit start_valid, int start_pos,
+                                      bit start_cfg, int end_pos, bit wr_err, int snr, int live,
+                                      bit any_live);
+    job_t j;
+    hist_t h = hist[sp(beam, pass)];
+    bit prev_last = h.valid && h.blk == blk - 1;
+    bit cfg;
+    j.beam = beam;
+    j.pass = pass;
+    j.blk = blk;
+    j.epoch = epoch;
+    j.state = J_QUEUED;
+    j.tag = -1;
+    j.killed = 0;
+    if (start_valid) begin
+      j.vstart = 1024 + start_pos;
+      cfg = start_cfg;
+    end else if (prev_last && h.start_valid) begin
+      j.vstart = h.start_pos;
+      cfg = h.start_cfg;
+    end else if (!prev_last) begin
+      j.vstart = 1024;
+      cfg = 0;
+    end else begin
+      j.vstart = 0;
+      cfg = 0;
+    end
+    j.vend = 1024 + end_pos;
+    j.mem_err = wr_err || (prev_last && h.wr_err);
+    j.partial = (j.vstart != 0 && !cfg) || end_pos != 1023;
+    j.cfg_edge = j.vstart != 0 && cfg;
+    j.fresh = start_valid;
+    j.snr = snr;
+    j.live = live;
+    j.any_live = any_live;
+    j.cold = 0;
+    jobs.push_back(j);
+    h.valid = 1;
+    h.blk = blk;
+    h.start_valid = start_valid;
+    h.start_pos = start_pos;
+    h.start_cfg = start_cfg;
+    h.wr_err = wr_err;
+    hist[sp(beam, pass)] = h;
+  endfunction
+
+  // Soft shed: the queued job of the highest pass of each overdue beam, oldest first.
+  function automatic void boundary_model();
+    epoch++;
+    for (int b = 0; b < MAX_BEAMS; b++) begin
+      bit overdue = 0;
+      int pick = -1;
+      foreach (jobs[i]) begin
+        if (jobs[i].beam == b && (jobs[i].state == J_QUEUED || jobs[i].state == J_DISPATCHED ||
+                                  jobs[i].state == J_FILLED) && jobs[i].epoch <= epoch - 2)
+          overdue = 1;
+      end
+      if (!overdue) continue;
+      foreach (jobs[i]) begin
+        if (jobs[i].beam == b && jobs[i].state == J_QUEUED) begin
+          if (pick < 0 || jobs[i].pass > jobs[pick].pass) pick = i;
+        end
+      end
+      if (pick >= 0) expect_shed(pick);
+    end
+  endfunction
+
+  // EVENT DRIVER
+  task automatic send_event(bit kind, int beam, int pass, int blk, bit start_valid, int start_pos,
+                            bit start_cfg, int end_pos, bit wr_err);
+    @(negedge clk);
+    wb_valid = 1;
+    wb_kind = kind;
+    wb_beam = 6'(beam);
+    wb_pass = 2'(pass);
+    wb_blk = 32'(blk);
+    wb_start_valid = start_valid;
+    wb_start_pos = 10'(start_pos);
+    wb_start_cfg = start_cfg;
+    wb_end_pos = 10'(end_pos);
+    wb_wr_err = wr_err;
+    wb_snr_thr = 16'($urandom);
+    wb_live_count = 11'($urandom % 1025);
+    wb_any_live = $urandom % 2;
+    while (!wb_ready) @(negedge clk);
+    @(posedge clk);
+    wb_valid <= 0;
+  endtask
+
+  // OUTPUT MONITOR
+  // Order of model updates in one cycle: dispatch seen, block event, shed notice, fills, ends.
+  int fill_q_tag[$];
+  int fill_q_last[$];
+  longint fill_q_due[$];
+  int jc_q_tag[$];
+  longint jc_q_due[$];
+  int tag_job[16];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // a new job is offered
+      if (tc_valid && !tc_valid_prev) begin
+        int i;
+        i = next_dispatch;
+        while (i < jobs.size() && jobs[i].state == J_SHED) i++;
+        if (i >= jobs.size()) begin
+          $error("tile command with no released job");
+          errors++;
+        end else begin
+          int s;
+          s = sp(jobs[i].beam, jobs[i].pass);
+          jobs[i].cold = cold_pending[s] || jobs[i].fresh;
+          cold_pending[s] = 0;
+          jobs[i].tag = int'(tc_tag);
+          jobs[i].state = J_DISPATCHED;
+          tag_job[int'(tc_tag)] = i;
+          next_dispatch = i + 1;
+          cur_job = i;
+          cur_tile = jobs[i].pass == 0 ? 0 : 16;
+          killed_tiles = 0;
+        end
+      end
+      tc_valid_prev = tc_valid;
+
+      // tile commands
+      if (tc_valid && tc_ready && cur_job >= 0) begin
+        job_t j;
+        j = jobs[cur_job];
+        tiles_seen++;
+        if (int'(tc_tag) != j.tag || int'(tc_beam) != j.beam || int'(tc_pass) != j.pass ||
+            int'(tc_blk) != j.blk || int'(tc_tile) != cur_tile || tc_slot_cur != 2'(j.blk) ||
+            tc_slot_prev != 2'(j.blk - 1) || int'(tc_vstart) != j.vstart ||
+            int'(tc_vend) != j.vend || tc_last_tile != (cur_tile == 31) || tc_cold != j.cold) begin
+          $error("tile %0d of job %0d.%0d.%0d wrong: tile %0d blk %0d last %0d cold %0d/%0d",
+                 cur_tile, j.beam, j.pass, j.blk, tc_tile, tc_blk, tc_last_tile, tc_cold, j.cold);
+          errors++;
+        end
+        if (j.killed) killed_tiles++;
+        if (killed_tiles > 1) begin
+          $error("tiles of a killed job still dispatched");
+          errors++;
+        end
+        cur_tile++;
+        fill_q_tag.push_back(int'(tc_tag));
+        fill_q_last.push_back(int'(tc_last_tile));
+        fill_q_due.push_back(cycle + longint'(fill_lat));
+      end
+
+      // descriptors
+      if (jd_valid && jd_ready) begin
+        int i;
+        i = tag_job[jd_tag];
+        if (i < 0) begin
+          $error("descriptor for tag %0d before its tiles", jd_tag);
+          errors++;
+        end else begin
+          job_t j;
+          j = jobs[i];
+          if (int'(jd_beam) != j.beam || int'(jd_pass) != j.pass || int'(jd_blk) != j.blk ||
+              int'(jd_vstart) != j.vstart || int'(jd_vend) != j.vend ||
+              int'(jd_snr_thr) != j.snr || int'(jd_live_count) != j.live ||
+              jd_any_live != j.any_live ||
+              jd_flags[`IZS_FLAG_MEM_ERR] != j.mem_err || jd_flags[`IZS_FLAG_COLD] != j.cold ||
+              jd_flags[`IZS_FLAG_PARTIAL] != j.partial ||
+              jd_flags[`IZS_FLAG_CFG_EDGE] != j.cfg_edge ||
+              int'(jd_first_tile) != (j.pass == 0 ? 0 : 16)) begin
+            $error(
+                "job %0d.%0d.%0d descriptor: got %0d.%0d.%0d vs %0d..%0d flags %b, expected %0d..%0d mem %0d cold %0d partial %0d cfg %0d",
+                j.beam, j.pass, j.blk, jd_beam, jd_pass, jd_blk, jd_vstart, jd_vend, jd_flags,
+                j.vstart, j.vend, j.mem_err, j.cold, j.partial, j.cfg_edge);
+            errors++;
+          end
+        end
+      end
+
+      // carry write errors
+      if (cwerr_valid) cold_pending[sp(int'(cwerr_beam), int'(cwerr_pass))] = 1;
+
+      // block events
+      if (wb_valid && wb_ready) begin
+        if (wb_kind == `IZS_WB_OPEN) begin
+          int a;
+          int b;
+          a = find_job(int'(wb_beam), int'(wb_pass), int'(wb_blk) - 4);
+          b = find_job(int'(wb_beam), int'(wb_pass), int'(wb_blk) - 3);
+          if (holding(a)) expect_shed(a);
+          if (holding(b)) expect_shed(b);
+        end else begin
+          release_job(int'(wb_beam), int'(wb_pass), int'(wb_blk), wb_start_valid,
+                      int'(wb_start_pos), wb_start_cfg, int'(wb_end_pos), wb_wr_err,
+                      int'(wb_snr_thr), int'(wb_live_count), wb_any_live);
+        end
+      end
+
+      // shed notices
+      if (sh_valid) begin
+        sheds_seen++;
+        if (kill_valid) kills_seen++;
+        if (shed_q.size() == 0) begin
+          $error("unexpected shed of %0d.%0d.%0d", sh_beam, sh_pass, sh_blk);
+          errors++;
+        end else begin
+          shed_t s;
+          s = shed_q.pop_front();
+          if (int'(sh_beam) != s.beam || int'(sh_pass) != s.pass || int'(sh_blk) != s.blk ||
+              kill_valid != s.kill || (s.kill && int'(kill_tag) != s.tag)) begin
+            $error("shed %0d.%0d.%0d kill %0d.%0d, expected %0d.%0d.%0d kill %0d.%0d", sh_beam,
+                   sh_pass, sh_blk, kill_valid, kill_tag, s.beam, s.pass, s.blk, s.kill, s.tag);
+            errors++;
+          end
+        end
+      end
+      if (ev_shed != sh_valid) begin
+        $error("ev_shed differs from sh_valid");
+        errors++;
+      end
+
+      // fills
+      if (rf_valid && rf_last_tile) begin
+        int i;
+        i = tag_job[rf_tag];
+        if (jobs[i].state == J_DISPATCHED) begin
+          jobs[i].state = J_FILLED;
+          jc_q_tag.push_back(int'(rf_tag));
+          jc_q_due.push_back(cycle + longint'(jc_lat));
+        end
+      end
+
+      // job ends
+      if (jc_valid) begin
+        int i;
+        i = tag_job[jc_tag];
+        jobs[i].state = J_DONE;
+        jobs_done++;
+      end
+    end
+  end
+
+  // RDMA AND CAND MODELS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tc_ready <= 0;
+      rf_valid <= 0;
+      jc_valid <= 0;
+      jd_ready <= 0;
+    end else begin
+      tc_ready <= !freeze && int'($urandom % 100) < tc_ready_pct;
+      jd_ready <= $urandom % 4 != 0;
+      rf_valid <= 0;
+      if (fill_q_tag.size() > 0 && fill_q_due[0] <= cycle) begin
+        rf_valid <= 1;
+        rf_tag <= 4'(fill_q_tag[0]);
+        rf_last_tile <= fill_q_last[0] != 0;
+        void'(fill_q_tag.pop_front());
+        void'(fill_q_last.pop_front());
+        void'(fill_q_due.pop_front());
+      end
+      jc_valid <= 0;
+      while (jc_q_tag.size() > 0 && jobs[tag_job[jc_q_tag[0]]].killed) begin
+        void'(jc_q_tag.pop_front());
+        void'(jc_q_due.pop_front());
+      end
+      if (!freeze && !cand_hold && jc_q_tag.size() > 0 && jc_q_due[0] <= cycle) begin
+        jc_valid <= 1;
+        jc_tag   <= 4'(jc_q_tag[0]);
+        void'(jc_q_tag.pop_front());
+        void'(jc_q_due.pop_front());
+      end
+    end
+  end
+
+  // STREAM DRIVER
+  // Each stream opens block m, then reports m-1 done a few samples later, like the writer does.
+  int s_blk [STREAMS];
+  bit s_live[STREAMS];
+
+  task automatic stream_step(int beam, int pass, bit close);
+    int s = sp(beam, pass);
+    int m = s_blk[s];
+    bit first = !s_live[s];
+    bit wr_err = ($urandom % 16) == 0;
+    if (!close) begin
+      send_event(`IZS_WB_OPEN, beam, pass, m, 0, 0, 0, 0, 0);
+      if (!first) begin
+        send_event(`IZS_WB_DONE, beam, pass, m - 1, 0, 0, 0, 1023, wr_err);
+      end
+      s_live[s] = 1;
+      s_blk[s]  = m + 1;
+    end else if (s_live[s]) begin
+      send_event(`IZS_WB_DONE, beam, pass, m - 1, 0, 0, 0, $urandom % 1024, wr_err);
+      s_live[s] = 0;
+      s_blk[s]  = m + 3;
+    end
+  endtask
+
+  // The first block of a run carries the data start.
+  task automatic stream_start(int beam, int pass);
+    int s = sp(beam, pass);
+    int m = s_blk[s];
+    int pos = $urandom % 1024;
+    bit cfg = 0;
+    send_event(`IZS_WB_OPEN, beam, pass, m, 0, 0, 0, 0, 0);
+    send_event(`IZS_WB_OPEN, beam, pass, m + 1, 0, 0, 0, 0, 0);
+    send_event(`IZS_WB_DONE, beam, pass, m, 1, pos, cfg, 1023, 0);
+    s_live[s] = 1;
+    s_blk[s]  = m + 2;
+  endtask
+
+  task automatic boundary();
+    freeze = 1;
+    repeat (30) @(posedge clk);
+    @(negedge clk);
+    ing_boundary = 1;
+    @(negedge clk);
+    ing_boundary = 0;
+    boundary_model();
+    repeat (120) @(posedge clk);
+    freeze = 0;
+  endtask
+
+  task automatic mid_reset();
+    while (!tc_valid) @(posedge clk);
+    repeat (5) @(posedge clk);
+    rst_n <= 0;
+    repeat (3) @(posedge clk);
+    jobs.delete();
+    next_dispatch = 0;
+    cur_job = -1;
+    tc_valid_prev = 0;
+    shed_q.delete();
+    fill_q_tag.delete();
+    fill_q_last.delete();
+    fill_q_due.delete();
+    jc_q_tag.delete();
+    jc_q_due.delete();
+    for (int i = 0; i < 16; i++) tag_job[i] = -1;
+    for (int i = 0; i < STREAMS; i++) begin
+      hist[i].valid = 0;
+      cold_pending[i] = 0;
+      s_live[i] = 0;
+      s_blk[i] += 4;
+    end
+    resets++;
+    fork
+      begin
+        while (!wb_valid) @(posedge clk);
+        @(posedge clk);
+        rst_n <= 1;
+      end
+    join_none
+  endtask
+
+  task automatic wait_idle(int limit);
+    int n = 0;
+    while (!(st_drained && jc_q_tag.size() == 0 && fill_q_tag.size() == 0) && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    repeat (10) @(posedge clk);
+  endtask
+
+  // RUN
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "flow";
+    void'($urandom(seed));
+    for (int i = 0; i < 16; i++) tag_job[i] = -1;
+    for (int i = 0; i < STREAMS; i++) begin
+      s_blk[i] = $urandom % 6;
+      s_live[i] = 0;
+      cold_pending[i] = 0;
+      hist[i].valid = 0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    repeat (3) @(posedge clk);
+    fork
+      begin
+        if (scenario == "flow") begin
+          // the back end keeps up: no shed, every job in release order
+          fill_lat = 30;
+          jc_lat   = 50;
+          for (int r = 0; r < 6; r++) begin
+            for (int b = 0; b < MAX_BEAMS; b += 3) begin
+              for (int p = 0; p < 4; p++) begin
+                if (r == 0) stream_start(b, p);
+                else stream_step(b, p, r == 5);
+              end
+            end
+            // a block whose overlap was never written (no start, no block before it)
+            if (r == 1) begin
+              send_event(`IZS_WB_OPEN, 7, 1, 40, 0, 0, 0, 0, 0);
+              send_event(`IZS_WB_DONE, 7, 1, 40, 0, 0, 0, 1023, 0);
+            end
+            if (r == 2) begin
+              for (int k = 0; k < 3; k++) begin
+                // only while a job is mid-dispatch, so no job starts in the same cycle
+                @(negedge clk);
+                while (!(tc_valid && tc_tile < 5'd28)) @(negedge clk);
+                cwerr_valid = 1;
+                cwerr_beam  = 3;
+                cwerr_pass  = 2'(k);
+                @(negedge clk);
+                cwerr_valid = 0;
+              end
+            end
+            repeat (3000) @(posedge clk);
+          end
+        end else if (scenario == "reset") begin
+          // reset while jobs are queued and tiles are on offer, then a clean restart whose first
+          // event is taken in the first cycle after reset
+          fill_lat = 30;
+          jc_lat = 50;
+          tc_ready_pct = 40;
+          for (int r = 0; r < 6; r++) begin
+            for (int b = 0; b < MAX_BEAMS; b += 2) begin
+              for (int p = 0; p < 4; p += 2) begin
+                if (r == 0 || r == 3) stream_start(b, p);
+                else stream_step(b, p, r == 5);
+              end
+            end
+            if (r == 2) mid_reset();
+            repeat (3000) @(posedge clk);
+          end
+        end else if (scenario == "hard") begin
+          // the back end stalls, so the writer catches up with held buffers
+          fill_lat = 200;
+          jc_lat = 100;
+          tc_ready_pct = 30;
+          for (int b = 0; b < MAX_BEAMS; b += 2) stream_start(b, 0);
+          for (int r = 0; r < 12; r++) begin
+            for (int b = 0; b < MAX_BEAMS; b += 2) stream_step(b, 0, r == 11);
+            repeat (100 + $urandom % 400) @(posedge clk);
+          end
+        end else begin
+          // soft shed: ages cross two boundaries while the back end is slow
+          fill_lat = 100;
+          jc_lat = 100;
+          tc_ready_pct = 10;
+          for (int b = 0; b < MAX_BEAMS; b++) begin
+            for (int p = 0; p < 4; p++) stream_start(b, p);
+          end
+          for (int r = 0; r < 5; r++) begin
+            boundary();
+            for (int b = 0; b < MAX_BEAMS; b++) begin
+              if ($urandom % 2) stream_step(b, $urandom % 4, 0);
+            end
+            repeat (500) @(posedge clk);
+          end
+          tc_ready_pct = 100;
+        end
+        for (int b = 0; b < MAX_BEAMS; b++) begin
+          for (int p = 0; p < 4; p++) stream_step(b, p, 1);
+        end
+        wait_idle(200000);
+
+        // stop: drained, then stopped within the settle time
+        @(negedge clk);
+        cfg_stop_req = 1;
+        @(negedge clk);
+        cfg_stop_req = 0;
+        @(negedge clk);
+        if (!st_stopping) begin
+          $error("STOPPING not shown after STOP");
+          errors++;
+        end
+        begin
+          int n;
+          n = 0;
+          while (!ev_stopped && n < 20000) begin
+            @(posedge clk);
+            n++;
+          end
+          if (!ev_stopped) begin
+            $error("no STOPPED event after a drained STOP");
+            errors++;
+          end
+        end
+      end
+      begin
+        while (cycle < 2000000) @(posedge clk);
+        $fatal(1, "watchdog after %0d cycles", cycle);
+      end
+    join_any
+    repeat (5) @(posedge clk);
+    if (shed_q.size() != 0) begin
+      $error("%0d expected sheds missing, first %0d.%0d.%0d", shed_q.size(), shed_q[0].beam,
+             shed_q[0].pass, shed_q[0].blk);
+      errors++;
+    end
+    foreach (jobs[i]) begin
+      if (jobs[i].state != J_DONE && jobs[i].state != J_SHED) begin
+        $error("job %0d.%0d.%0d left in state %0d", jobs[i].beam, jobs[i].pass, jobs[i].blk,
+               jobs[i].state);
+        errors++;
+      end
+    end
+    if (scenario == "reset" && resets == 0) begin
+      $error("no reset in mid-traffic");
+      errors++;
+    end
+    if ((scenario == "flow" || scenario == "reset") && sheds_seen != 0) begin
+      $error("%0d sheds in a flow that keeps up", sheds_seen);
+      errors++;
+    end
+    if ((scenario == "hard" || scenario == "soft") && sheds_seen == 0) begin
+      $error("scenario %s shed nothing", scenario);
+      errors++;
+    end
+    $display("sched %s: %0d jobs, %0d done, %0d tiles, %0d sheds, %0d kills, %0d cycles", scenario,
+             jobs.size(), jobs_done, tiles_seen, sheds_seen, kills_seen, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
