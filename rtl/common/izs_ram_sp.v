@@ -176,17 +176,20 @@ module izs_ram_sp #(
         end
       end
 
-      // Rows past the last one read as zero, so the select never leaves the vector.
-      localparam ROW_SLOTS = 1 << ROW_W;
-      wire [PAD_W*ROW_SLOTS-1:0] rdata_slots;
-
-      if (ROW_SLOTS > ROWS) begin : g_spare_rows
-        assign rdata_slots = {{(PAD_W * (ROW_SLOTS - ROWS)) {1'b0}}, rdata_tiles};
-      end else begin : g_full_rows
-        assign rdata_slots = rdata_tiles;
+      // ROW SELECT
+      // Rows past the last one read as zero.
+      reg [PAD_W-1:0] rdata_select;
+      integer select_row;
+      always @(*) begin
+        rdata_select = {PAD_W{1'b0}};
+        for (select_row = 0; select_row < ROWS; select_row = select_row + 1) begin
+          if (row_reg == select_row[ROW_W-1:0]) begin
+            rdata_select = rdata_tiles[select_row*PAD_W+:PAD_W];
+          end
+        end
       end
 
-      assign rdata_row = rdata_slots[row_reg*PAD_W+:PAD_W];
+      assign rdata_row = rdata_select;
 
       if (PAD_W > WIDTH) begin : g_pad_unused
         wire unused_pad = &{1'b0, rdata_row[PAD_W-1:WIDTH]};
