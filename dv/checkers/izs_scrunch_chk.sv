@@ -1,0 +1,154 @@
+// Bound checker of izs_scrunch: handshakes, beat order and whole spectra at the output.
+
+module izs_scrunch_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ing_valid,
+    input logic        ing_ready,
+    input logic [ 5:0] ing_beam,
+    input logic [47:0] ing_sample,
+    input logic [ 6:0] ing_beat,
+    input logic        ing_last,
+    input logic [79:0] ing_rows,
+    input logic [ 7:0] ing_live,
+    input logic [ 3:0] ing_start,
+    input logic        ing_close,
+    input logic [ 3:0] ing_close_pass,
+    input logic [15:0] ing_snr_thr,
+    input logic [ 3:0] ing_pass_en,
+    input logic [ 3:1] ing_dec_sum,
+    input logic [10:0] ing_live_count,
+    input logic        scr_valid,
+    input logic        scr_ready,
+    input logic [ 5:0] scr_beam,
+    input logic [ 1:0] scr_pass,
+    input logic [31:0] scr_blk,
+    input logic [ 9:0] scr_pos,
+    input logic [ 6:0] scr_beat,
+    input logic        scr_last,
+    input logic [79:0] scr_rows,
+    input logic [ 7:0] scr_live,
+    input logic        scr_start,
+    input logic        scr_close,
+    input logic        scr_close_any,
+    input logic [15:0] scr_snr_thr,
+    input logic [10:0] scr_live_count
+);
+
+  wire ing_fire = ing_valid && ing_ready;
+  wire scr_fire = scr_valid && scr_ready;
+
+  // HANDSHAKES
+  assert_input_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_valid && !ing_ready |=> ing_valid && $stable(
+      {ing_beam, ing_sample, ing_beat, ing_last, ing_rows, ing_live, ing_start, ing_close,
+       ing_close_pass, ing_snr_thr, ing_pass_en, ing_dec_sum, ing_live_count}
+  ))
+  else $error("%m: row beat changed while stalled");
+
+  assert_output_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scr_valid && !scr_ready |=> scr_valid && $stable(
+      {scr_beam, scr_pass, scr_blk, scr_pos, scr_beat, scr_last, scr_rows, scr_live, scr_start,
+       scr_close, scr_close_any, scr_snr_thr, scr_live_count}
+  ))
+  else $error("%m: output beat changed while stalled");
+
+  // DEAD ROWS
+  function automatic logic dead_zero(logic [79:0] rows, logic [7:0] live);
+    dead_zero = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      if (!live[i] && rows[10*i+:10] != 10'd0) dead_zero = 1'b0;
+    end
+  endfunction
+
+  assert_input_dead_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_fire && !ing_close |-> dead_zero(
+      ing_rows, ing_live
+  ))
+  else $error("%m: a dead input row carries a value");
+
+  assert_output_dead_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) scr_fire && !scr_close |-> dead_zero(
+      scr_rows, scr_live
+  ))
+  else $error("%m: a dead output row carries a value");
+
+  // BEAT ORDER
+  logic [ 7:0] in_beat;
+  logic [ 7:0] out_beat;
+  logic [49:0] out_header;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_beat  <= 8'd0;
+      out_beat <= 8'd0;
+    end else begin
+      if (ing_fire && !ing_close) in_beat <= ing_last ? 8'd0 : in_beat + 8'd1;
+      if (scr_fire && !scr_close) out_beat <= scr_last ? 8'd0 : out_beat + 8'd1;
+      if (scr_fire) out_header <= {scr_beam, scr_pass, scr_blk, scr_pos};
+    end
+  end
+
+  assert_input_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_fire && !ing_close |-> ing_beat == in_beat[6:0] && ing_last == (ing_beat == 7'd127))
+  else $error("%m: input beat %0d out of order", ing_beat);
+
+  assert_input_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_fire && ing_close |-> in_beat == 8'd0 && ing_last)
+  else $error("%m: close token inside a spectrum");
+
+  assert_output_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scr_fire && !scr_close |-> scr_beat == out_beat[6:0] && scr_last == (scr_beat == 7'd127))
+  else $error("%m: output beat %0d out of order", scr_beat);
+
+  assert_output_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scr_fire && scr_close |-> out_beat == 8'd0 && scr_last && scr_rows == 80'd0)
+  else $error("%m: close token inside a spectrum or with rows");
+
+  assert_output_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scr_fire && out_beat != 8'd0 |-> {scr_beam, scr_pass, scr_blk, scr_pos} == out_header)
+  else $error("%m: beats of one spectrum disagree on beam, pass or sample");
+
+endmodule
+
+bind izs_scrunch izs_scrunch_chk u_izs_scrunch_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ing_valid(ing_valid),
+    .ing_ready(ing_ready),
+    .ing_beam(ing_beam),
+    .ing_sample(ing_sample),
+    .ing_beat(ing_beat),
+    .ing_last(ing_last),
+    .ing_rows(ing_rows),
+    .ing_live(ing_live),
+    .ing_start(ing_start),
+    .ing_close(ing_close),
+    .ing_close_pass(ing_close_pass),
+    .ing_snr_thr(ing_snr_thr),
+    .ing_pass_en(ing_pass_en),
+    .ing_dec_sum(ing_dec_sum),
+    .ing_live_count(ing_live_count),
+    .scr_valid(scr_valid),
+    .scr_ready(scr_ready),
+    .scr_beam(scr_beam),
+    .scr_pass(scr_pass),
+    .scr_blk(scr_blk),
+    .scr_pos(scr_pos),
+    .scr_beat(scr_beat),
+    .scr_last(scr_last),
+    .scr_rows(scr_rows),
+    .scr_live(scr_live),
+    .scr_start(scr_start),
+    .scr_close(scr_close),
+    .scr_close_any(scr_close_any),
+    .scr_snr_thr(scr_snr_thr),
+    .scr_live_count(scr_live_count)
+);

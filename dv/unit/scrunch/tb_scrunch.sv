@@ -1,0 +1,488 @@
+// Unit testbench of izs_scrunch against a model that rebuilds every pass sample from its natives.
+`include "izs_defs.vh"
+
+module tb_scrunch;
+
+  localparam int MAX_BEAMS = 8;
+  localparam int MAX_ITEMS = 2500;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  typedef struct packed {
+    logic [5:0]  beam;
+    logic [1:0]  pass;
+    logic [31:0] blk;
+    logic [9:0]  pos;
+    logic [6:0]  beat;
+    logic        last;
+    logic [79:0] rows;
+    logic [7:0]  live;
+    logic        start;
+    logic        close;
+    logic        close_any;
+    logic [15:0] snr;
+    logic [10:0] live_count;
+  } beat_t;
+
+  // DUT SIGNALS
+  logic ing_valid;
+  logic ing_ready;
+  logic [5:0] ing_beam;
+  logic [47:0] ing_sample;
+  logic [6:0] ing_beat;
+  logic ing_last;
+  logic [79:0] ing_rows;
+  logic [7:0] ing_live;
+  logic [3:0] ing_start;
+  logic ing_close;
+  logic [3:0] ing_close_pass;
+  logic [15:0] ing_snr_thr;
+  logic [3:0] ing_pass_en;
+  logic [3:1] ing_dec_sum;
+  logic [10:0] ing_live_count;
+  logic scr_valid;
+  logic scr_ready;
+  beat_t out_beat;
+
+  izs_scrunch #(
+      .MAX_BEAMS(MAX_BEAMS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ing_valid(ing_valid),
+      .ing_ready(ing_ready),
+      .ing_beam(ing_beam),
+      .ing_sample(ing_sample),
+      .ing_beat(ing_beat),
+      .ing_last(ing_last),
+      .ing_rows(ing_rows),
+      .ing_live(ing_live),
+      .ing_start(ing_start),
+      .ing_close(ing_close),
+      .ing_close_pass(ing_close_pass),
+      .ing_snr_thr(ing_snr_thr),
+      .ing_pass_en(ing_pass_en),
+      .ing_dec_sum(ing_dec_sum),
+      .ing_live_count(ing_live_count),
+      .scr_valid(scr_valid),
+      .scr_ready(scr_ready),
+      .scr_beam(out_beat.beam),
+      .scr_pass(out_beat.pass),
+      .scr_blk(out_beat.blk),
+      .scr_pos(out_beat.pos),
+      .scr_beat(out_beat.beat),
+      .scr_last(out_beat.last),
+      .scr_rows(out_beat.rows),
+      .scr_live(out_beat.live),
+      .scr_start(out_beat.start),
+      .scr_close(out_beat.close),
+      .scr_close_any(out_beat.close_any),
+      .scr_snr_thr(out_beat.snr),
+      .scr_live_count(out_beat.live_count)
+  );
+
+  // INPUT ITEMS
+  bit item_close[MAX_ITEMS];
+  int item_beam[MAX_ITEMS];
+  longint item_sample[MAX_ITEMS];
+  bit [3:0] item_start[MAX_ITEMS];
+  bit [3:0] item_close_pass[MAX_ITEMS];
+  bit [3:0] item_pass_en[MAX_ITEMS];
+  bit [3:1] item_dec_sum[MAX_ITEMS];
+  int item_snr[MAX_ITEMS];
+  int item_live_count[MAX_ITEMS];
+  bit [9:0] item_rows[MAX_ITEMS][1024];
+  bit item_live[MAX_ITEMS][1024];
+  int n_items;
+
+  // MODEL STATE
+  int native_item[MAX_BEAMS][8];  // item of native n, by n mod 8
+  int since_clear[MAX_BEAMS][4];
+  bit pending[MAX_BEAMS][4];
+  bit sent[MAX_BEAMS][4];
+  longint last_mark[MAX_BEAMS][4];
+  bit live_pattern[MAX_BEAMS][1024];
+  beat_t expected[$];
+  beat_t expected_after[$];  // beats of the items after the reset in mid-traffic
+  bit after_reset;
+  int errors;
+  int sent_spectra[4];
+  int nodata_spectra;
+
+  // Pass-p sample whose first native is f, built pairwise as the numeric rule reads.
+  function automatic bit [9:0] pass_row(int beam, int p, longint f, int row);
+    if (p == 0) begin
+      return item_rows[native_item[beam][f%8]][row];
+    end else begin
+      int early = pass_row(beam, p - 1, f, row);
+      int late = pass_row(beam, p - 1, f + (1 << (p - 1)), row);
+      bit sum_mode = item_dec_sum[native_item[beam][(f+(1<<p)-1)%8]][p];
+      if (sum_mode) return (early + late > 1023) ? 10'd1023 : 10'(early + late);
+      return 10'((early + late + 1) / 2);
+    end
+  endfunction
+
+  task automatic emit_spectrum(int item, int p, longint k, bit start, bit nodata, longint f);
+    int beam = item_beam[item];
+    int phi = beam % (1 << p);
+    longint kc = k + (longint'(phi) << (10 - p));
+    for (int b = 0; b < 128; b++) begin
+      beat_t e;
+      e.beam = 6'(beam);
+      e.pass = 2'(p);
+      e.blk  = 32'(kc >> 10);
+      e.pos  = 10'(kc % 1024);
+      e.beat = 7'(b);
+      e.last = (b == 127);
+      for (int i = 0; i < 8; i++) begin
+        e.rows[10*i+:10] = nodata ? 10'd0 : pass_row(beam, p, f, 8 * b + i);
+        e.live[i] = item_live[item][8*b+i];
+      end
+      e.start = start;
+      e.close = 1'b0;
+      e.close_any = 1'b0;
+      e.snr = 16'(item_snr[item]);
+      e.live_count = 11'(item_live_count[item]);
+      if (after_reset) expected_after.push_back(e);
+      else expected.push_back(e);
+    end
+    sent[beam][p] = 1'b1;
+    last_mark[beam][p] = kc;
+    sent_spectra[p]++;
+    if (nodata) nodata_spectra++;
+  endtask
+
+  task automatic model_spectrum(int item);
+    int beam = item_beam[item];
+    longint n = item_sample[item];
+    native_item[beam][n%8] = item;
+    for (int p = 0; p < 4; p++) since_clear[beam][p]++;
+    for (int p = 0; p < 4; p++) begin
+      int size = 1 << p;
+      int phi = beam % size;
+      if ((n - phi) % size == size - 1) begin
+        longint f = n - size + 1;
+        longint k = (f - phi) / size;
+        bit exists = since_clear[beam][p] >= size;
+        bit mixed = 1'b0;
+        bit start;
+        for (int i = 1; i < size; i++) begin
+          if (item_start[native_item[beam][(f+i)%8]][p]) mixed = 1'b1;
+        end
+        if (mixed) pending[beam][p] = 1'b1;
+        start = !mixed && (item_start[native_item[beam][f%8]][p] || pending[beam][p]);
+        if (exists && item_pass_en[item][p]) begin
+          emit_spectrum(item, p, k, start, mixed, f);
+          if (start) pending[beam][p] = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  task automatic model_close(int item);
+    int beam = item_beam[item];
+    for (int p = 0; p < 4; p++) begin
+      if (item_close_pass[item][p] && sent[beam][p]) begin
+        beat_t e;
+        e = '0;
+        e.beam = 6'(beam);
+        e.pass = 2'(p);
+        e.blk = 32'(last_mark[beam][p] >> 10);
+        e.pos = 10'(last_mark[beam][p] % 1024);
+        e.last = 1'b1;
+        e.close = 1'b1;
+        e.close_any = last_mark[beam][p] % 1024 != 1023;
+        e.snr = 16'(item_snr[item]);
+        e.live_count = 11'(item_live_count[item]);
+        if (after_reset) expected_after.push_back(e);
+        else expected.push_back(e);
+      end
+    end
+    for (int p = 0; p < 4; p++) begin
+      if (item_close_pass[item][p]) begin
+        sent[beam][p] = 1'b0;
+        pending[beam][p] = 1'b1;
+      end
+      if (item_close_pass[item] >> p == 4'hF >> p) since_clear[beam][p] = 0;
+    end
+  endtask
+
+  // GENERATOR
+  bit [3:0] beam_pass_en[MAX_BEAMS];
+  bit [3:1] beam_dec_sum[MAX_BEAMS];
+  bit beam_active[MAX_BEAMS];
+
+  task automatic new_live_pattern(int beam);
+    for (int r = 0; r < 1024; r++) live_pattern[beam][r] = $urandom_range(0, 99) < 85;
+  endtask
+
+  task automatic add_spectrum(int beam, longint n, bit [3:0] start);
+    int item = n_items;
+    int live_rows = 0;
+    int hot = $urandom_range(0, 3) == 0;
+    if (item >= MAX_ITEMS) $fatal(1, "too many items (%0d)", item);
+    item_close[item] = 1'b0;
+    item_beam[item] = beam;
+    item_sample[item] = n;
+    item_start[item] = start;
+    item_close_pass[item] = 4'd0;
+    item_pass_en[item] = beam_pass_en[beam];
+    item_dec_sum[item] = beam_dec_sum[beam];
+    item_snr[item] = $urandom_range(0, 65535);
+    for (int r = 0; r < 1024; r++) begin
+      bit live = live_pattern[beam][r];
+      item_live[item][r] = live;
+      item_rows[item][r] = !live ? 10'd0 :
+          hot ? 10'($urandom_range(900, 1023)) : 10'($urandom_range(0, 1023));
+      live_rows += live;
+    end
+    item_live_count[item] = live_rows;
+    n_items++;
+    model_spectrum(item);
+  endtask
+
+  task automatic add_close(int beam, bit [3:0] passes);
+    int item = n_items;
+    if (item >= MAX_ITEMS) $fatal(1, "too many items (%0d)", item);
+    item_close[item] = 1'b1;
+    item_beam[item] = beam;
+    item_sample[item] = $urandom;
+    item_start[item] = 4'd0;
+    item_close_pass[item] = passes;
+    item_pass_en[item] = beam_pass_en[beam];
+    item_dec_sum[item] = beam_dec_sum[beam];
+    item_snr[item] = $urandom_range(0, 65535);
+    item_live_count[item] = $urandom_range(0, 1024);
+    for (int r = 0; r < 1024; r++) begin
+      item_rows[item][r] = 10'd0;
+      item_live[item][r] = 1'b0;
+    end
+    n_items++;
+    model_close(item);
+  endtask
+
+  // One run of frames from native index first: RUN, beam removal and return, decimation and
+  // pass changes, then STOP.
+  task automatic add_run(longint first, int frames, int beams);
+    bit [3:0] start[MAX_BEAMS];
+    for (int b = 0; b < beams; b++) begin
+      beam_active[b] = 1'b1;
+      start[b] = 4'hF;
+      new_live_pattern(b);
+    end
+    for (int f = 0; f < frames; f++) begin
+      for (int b = 0; b < beams; b++) begin
+        int event_kind = $urandom_range(0, 199);
+        if (!beam_active[b]) begin
+          if (event_kind < 30) begin
+            beam_active[b] = 1'b1;
+            start[b] = 4'hF;
+            new_live_pattern(b);
+          end
+        end else if (event_kind < 2) begin
+          add_close(b, 4'hF);
+          beam_active[b] = 1'b0;
+        end else if (event_kind < 5) begin
+          start[b] = 4'hF;
+          new_live_pattern(b);
+        end else if (event_kind < 9) begin
+          int q = $urandom_range(1, 3);
+          beam_dec_sum[b][q] = !beam_dec_sum[b][q];
+          start[b] = start[b] | (4'hF << q);
+        end else if (event_kind < 12 || beam_pass_en[b] != 4'hF && event_kind < 60) begin
+          int q = $urandom_range(0, 3);
+          if (beam_pass_en[b][q]) add_close(b, 4'b0001 << q);
+          beam_pass_en[b][q] = !beam_pass_en[b][q];
+        end
+        if (beam_active[b]) begin
+          add_spectrum(b, first + f, start[b]);
+          start[b] = 4'd0;
+        end
+      end
+    end
+    for (int b = 0; b < beams; b++) begin
+      if (beam_active[b]) add_close(b, 4'hF);
+    end
+  endtask
+
+  // DRIVER
+  int gap_percent;
+  int stall_percent;
+
+  bit abort;
+
+  task automatic drive_item(int item);
+    int beats = item_close[item] ? 1 : 128;
+    for (int b = 0; b < beats && !abort; b++) begin
+      while ($urandom_range(
+          0, 99
+      ) < gap_percent) begin
+        ing_valid <= 1'b0;
+        ing_rows  <= {$urandom, $urandom, 16'($urandom)};
+        @(posedge clk);
+      end
+      ing_valid <= 1'b1;
+      ing_beam <= 6'(item_beam[item]);
+      ing_sample <= 48'(item_sample[item]);
+      ing_beat <= 7'(b);
+      ing_last <= (b == beats - 1);
+      ing_start <= item_start[item];
+      ing_close <= item_close[item];
+      ing_close_pass <= item_close_pass[item];
+      ing_snr_thr <= 16'(item_snr[item]);
+      ing_pass_en <= item_pass_en[item];
+      ing_dec_sum <= item_dec_sum[item];
+      ing_live_count <= 11'(item_live_count[item]);
+      for (int i = 0; i < 8; i++) begin
+        ing_rows[10*i+:10] <= item_rows[item][8*b+i];
+        ing_live[i] <= item_live[item][8*b+i];
+      end
+      @(posedge clk);
+      while (!ing_ready && !abort) @(posedge clk);
+    end
+  endtask
+
+  // MONITOR
+  longint cycle;
+  int out_count;
+  beat_t expected_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) scr_ready <= ($urandom_range(0, 99) >= stall_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && scr_valid && scr_ready) begin
+      if (expected.size() == 0) begin
+        $error("unexpected output beat beam %0d pass %0d", out_beat.beam, out_beat.pass);
+        errors++;
+      end else begin
+        expected_beat = expected.pop_front();
+        if (out_beat !== expected_beat) begin
+          if (errors < 20) begin
+            $error(
+                "beat %0d: got beam %0d pass %0d blk %0d pos %0d beat %0d start %0b close %0b/%0b, want beam %0d pass %0d blk %0d pos %0d beat %0d start %0b close %0b/%0b%s",
+                out_count, out_beat.beam, out_beat.pass, out_beat.blk, out_beat.pos, out_beat.beat,
+                out_beat.start, out_beat.close, out_beat.close_any, expected_beat.beam,
+                expected_beat.pass, expected_beat.blk, expected_beat.pos, expected_beat.beat,
+                expected_beat.start, expected_beat.close, expected_beat.close_any,
+                out_beat.rows != expected_beat.rows ? " (rows differ)" : "");
+          end
+          errors++;
+        end
+      end
+      out_count++;
+    end
+  end
+
+  // SEQUENCE
+  int seed;
+  int beams;
+  int reset_item;
+  int lost_beats;
+  longint first_segment_cycles;
+  int spectra_in;
+  longint watchdog_limit;
+
+  initial begin
+    errors = 0;
+    abort = 1'b0;
+    after_reset = 1'b0;
+    n_items = 0;
+    out_count = 0;
+    nodata_spectra = 0;
+    for (int p = 0; p < 4; p++) sent_spectra[p] = 0;
+    ing_valid = 1'b0;
+    scr_ready = 1'b0;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("GAP=%d", gap_percent)) gap_percent = 10;
+    if (!$value$plusargs("STALL=%d", stall_percent)) stall_percent = 20;
+    void'($urandom(seed));
+    if (!$value$plusargs("BEAMS=%d", beams)) beams = 2;
+    beams = beams < 4 ? 4 : beams > MAX_BEAMS ? MAX_BEAMS : beams;
+    for (int b = 0; b < MAX_BEAMS; b++) begin
+      for (int p = 0; p < 4; p++) begin
+        since_clear[b][p] = 0;
+        pending[b][p] = 1'b0;
+        sent[b][p] = 1'b0;
+      end
+      beam_pass_en[b] = 4'hF;
+      beam_dec_sum[b] = 3'($urandom);
+      beam_active[b]  = 1'b0;
+    end
+
+    // Runs across a block boundary, from zero, and high in the 48-bit index.
+    add_run(48'd5 * 1024 - 37, 60, beams);
+    add_run(0, 30, beams);
+    // A reset in mid-traffic follows; the model starts again from empty state after it.
+    reset_item  = n_items;
+    after_reset = 1'b1;
+    for (int b = 0; b < MAX_BEAMS; b++) begin
+      for (int p = 0; p < 4; p++) begin
+        since_clear[b][p] = 0;
+        pending[b][p] = 1'b0;
+        sent[b][p] = 1'b0;
+      end
+    end
+    add_run(48'hFFFF_FFFF_FF00 - 13, 40, beams);
+    add_run(48'd7 * 8192 - 30, 30, beams);
+
+    spectra_in = 0;
+    watchdog_limit = 700 * longint'(n_items) + 20000;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    fork
+      begin
+        for (int i = 0; i < reset_item && !abort; i++) begin
+          drive_item(i);
+          if (!abort && !item_close[i]) spectra_in++;
+        end
+      end
+      begin
+        while (expected.size() > 20000) @(posedge clk);
+        abort = 1'b1;
+      end
+    join
+    ing_valid <= 1'b0;
+    first_segment_cycles = cycle;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    lost_beats = expected.size();
+    expected   = expected_after;
+    rst_n <= 1'b1;
+    abort = 1'b0;
+    for (int i = reset_item; i < n_items; i++) drive_item(i);
+    ing_valid <= 1'b0;
+
+    while (expected.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (scr_valid) begin
+      $error("output valid after the last expected beat");
+      errors++;
+    end
+    $display(
+        "items %0d, spectra per pass %0d %0d %0d %0d, no-data %0d, beats %0d, %0d lost to the reset, errors %0d",
+        n_items, sent_spectra[0], sent_spectra[1], sent_spectra[2], sent_spectra[3],
+        nodata_spectra, out_count, lost_beats, errors);
+    $display("cycles per input spectrum before the reset: %0.1f",
+             real'(first_segment_cycles) / real'(spectra_in));
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    @(posedge rst_n);
+    while (cycle < watchdog_limit) @(posedge clk);
+    $fatal(1, "watchdog: %0d beats still expected after %0d cycles", expected.size(), cycle);
+  end
+
+endmodule
