@@ -18,7 +18,8 @@ module izs_fifo #(
   localparam LEVEL_W = $clog2(DEPTH + 1);
   localparam integer LAST_INDEX = DEPTH - 1;
   localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
-  localparam [LEVEL_W-1:0] FULL = DEPTH;
+  localparam integer DEPTH_COUNT = DEPTH;
+  localparam [LEVEL_W-1:0] FULL = DEPTH_COUNT[LEVEL_W-1:0];
 
   reg  [  WIDTH-1:0] mem                       [0:DEPTH-1];
   reg  [  PTR_W-1:0] wr_ptr_reg;
