@@ -1,0 +1,60 @@
+// Bound checker of izs_regs: APB completer protocol, activation and table bank safety.
+
+module izs_regs_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic s_apb_psel,
+    input logic s_apb_penable,
+    input logic s_apb_pready,
+    input logic s_apb_pslverr,
+    input logic activate,
+    input logic tbl_busy,
+    input logic pending_reg,
+    input logic running_reg,
+    input logic stopping_reg,
+    input logic cfg_activate,
+    input logic ing_boundary
+);
+
+  // APB COMPLETER
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready |-> s_apb_psel && s_apb_penable);
+  a_ready_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready |=> !s_apb_pready);
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> s_apb_pready);
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
+
+  // ACTIVATION
+  // A swap while the shadow bank is being refilled would activate a half-copied table.
+  a_no_swap_in_refill :
+  assert property (@(posedge clk) disable iff (!rst_n) activate |-> !tbl_busy);
+  a_pending_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_reg |-> !tbl_busy);
+  a_activate_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) activate |-> pending_reg);
+  a_running_needs_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) activate && running_reg |-> ing_boundary);
+  a_activate_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) activate |=> cfg_activate);
+  a_stopping_running :
+  assert property (@(posedge clk) disable iff (!rst_n) stopping_reg |-> running_reg);
+
+endmodule
+
+bind izs_regs izs_regs_chk u_regs_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .activate(activate),
+    .tbl_busy(tbl_busy),
+    .pending_reg(pending_reg),
+    .running_reg(running_reg),
+    .stopping_reg(stopping_reg),
+    .cfg_activate(cfg_activate),
+    .ing_boundary(ing_boundary)
+);
