@@ -1,0 +1,124 @@
+// Bound checker of izs_ingest: row stream handshake, spectrum shape and close tokens.
+
+module izs_ingest_chk #(
+    parameter MAX_BEAMS = 64
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_axis_spec_tready,
+    input logic        ing_valid,
+    input logic        ing_ready,
+    input logic [ 5:0] ing_beam,
+    input logic [47:0] ing_sample,
+    input logic [ 6:0] ing_beat,
+    input logic        ing_last,
+    input logic [79:0] ing_rows,
+    input logic [ 7:0] ing_live,
+    input logic [ 3:0] ing_start,
+    input logic        ing_close,
+    input logic [ 3:0] ing_close_pass,
+    input logic [15:0] ing_snr_thr,
+    input logic [ 3:0] ing_pass_en,
+    input logic [ 3:1] ing_dec_sum,
+    input logic [10:0] ing_live_count,
+    input logic        ing_boundary,
+    input logic        cfg_run_req,
+    input logic        cfg_stop_req
+);
+
+  // HANDSHAKE
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_spec_tready);
+  a_ready_out_of_reset :
+  assert property (@(posedge clk) rst_n |-> s_axis_spec_tready);
+  a_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_ready |=> ing_valid &&
+      $stable(
+      {ing_beam, ing_sample, ing_beat, ing_last, ing_rows, ing_live, ing_start, ing_close,
+               ing_close_pass, ing_snr_thr, ing_pass_en, ing_dec_sum, ing_live_count}
+  ));
+
+  // SPECTRUM SHAPE
+  logic [6:0] next_beat_reg;
+  logic [5:0] beam_reg;
+  logic [3:0] start_reg;
+  logic [10:0] count_reg;
+  logic [MAX_BEAMS-1:0] closed_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_beat_reg <= 7'd0;
+      closed_reg <= '0;
+    end else begin
+      if (ing_valid && ing_ready && !ing_close) begin
+        next_beat_reg <= ing_beat + 7'd1;
+        beam_reg <= ing_beam;
+        start_reg <= ing_start;
+        count_reg <= ing_live_count;
+      end
+      if (cfg_run_req) begin
+        closed_reg <= '0;
+      end else if (cfg_stop_req) begin
+        closed_reg <= '0;
+      end else if (ing_valid && ing_ready && ing_close && ing_close_pass == 4'hF) begin
+        closed_reg[ing_beam] <= 1'b1;
+      end else if (ing_valid && ing_ready && !ing_close) begin
+        closed_reg[ing_beam] <= 1'b0;
+      end
+    end
+  end
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_close |->
+      ing_beat == next_beat_reg);
+  a_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_close |->
+      ing_last == (ing_beat == 7'd127));
+  a_close_between_spectra :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_valid && ing_close |->
+      next_beat_reg == 7'd0 && ing_last && ing_beat == 7'd0 && ing_close_pass != 4'h0);
+  a_close_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_valid && ing_close |->
+      ing_rows == '0 && ing_live == '0);
+  a_spectrum_constant :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_close && ing_beat != 0
+      |-> ing_beam == beam_reg && ing_start == start_reg && ing_live_count == count_reg);
+  a_dead_rows_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_close |->
+      (ing_rows[9:0] == 0 || ing_live[0]) && (ing_rows[79:70] == 0 || ing_live[7]));
+  // one full close per beam between RUN and the next STOP or removal
+  a_one_close :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_valid && ing_ready && ing_close &&
+      ing_close_pass == 4'hF |-> !closed_reg[ing_beam]);
+
+  // BOUNDARY
+  a_boundary_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_boundary |=> !ing_boundary);
+
+endmodule
+
+bind izs_ingest izs_ingest_chk #(
+    .MAX_BEAMS(MAX_BEAMS)
+) u_ingest_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axis_spec_tready(s_axis_spec_tready),
+    .ing_valid(ing_valid),
+    .ing_ready(ing_ready),
+    .ing_beam(ing_beam),
+    .ing_sample(ing_sample),
+    .ing_beat(ing_beat),
+    .ing_last(ing_last),
+    .ing_rows(ing_rows),
+    .ing_live(ing_live),
+    .ing_start(ing_start),
+    .ing_close(ing_close),
+    .ing_close_pass(ing_close_pass),
+    .ing_snr_thr(ing_snr_thr),
+    .ing_pass_en(ing_pass_en),
+    .ing_dec_sum(ing_dec_sum),
+    .ing_live_count(ing_live_count),
+    .ing_boundary(ing_boundary),
+    .cfg_run_req(cfg_run_req),
+    .cfg_stop_req(cfg_stop_req)
+);

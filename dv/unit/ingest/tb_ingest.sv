@@ -1,0 +1,981 @@
+`include "izs_defs.vh"
+
+module tb_ingest;
+
+  localparam MAX_BEAMS = 64;
+  localparam CH = 768;
+  localparam ROWS = 1024;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // APB
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [15:0] paddr = 16'h0;
+  logic [31:0] pwdata = 32'h0;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+
+  // STREAM
+  logic s_valid = 1'b0;
+  wire s_ready;
+  logic [127:0] s_data = '0;
+  logic [7:0] s_user = 8'h0;
+  logic s_last = 1'b0;
+
+  // ROW STREAM
+  wire ing_valid;
+  logic ing_ready = 1'b0;
+  wire [5:0] ing_beam;
+  wire [47:0] ing_sample;
+  wire [6:0] ing_beat;
+  wire ing_last;
+  wire [79:0] ing_rows;
+  wire [7:0] ing_live;
+  wire [3:0] ing_start;
+  wire ing_close;
+  wire [3:0] ing_close_pass;
+  wire [15:0] ing_snr_thr;
+  wire [3:0] ing_pass_en;
+  wire [3:1] ing_dec_sum;
+  wire [10:0] ing_live_count;
+
+  // JOINING WIRES
+  wire cfg_running;
+  wire [6:0] cfg_beams;
+  wire [3:0] cfg_pass_en;
+  wire [15:0] cfg_snr_thr;
+  wire cfg_zdm_en;
+  wire [7:0] cfg_zdm_level;
+  wire [3:1] cfg_dec_sum;
+  wire [39:0] cfg_mem_base;
+  wire cfg_stop_req;
+  wire cfg_run_req;
+  wire cfg_activate;
+  wire cfg_chg_remap;
+  wire cfg_chg_zdm;
+  wire [MAX_BEAMS-1:0] cfg_chg_mask;
+  wire [3:1] cfg_chg_dec;
+  wire [6:0] cfg_beams_old;
+  wire [3:0] cfg_pass_en_old;
+  wire ing_boundary;
+  wire remap_rd_en;
+  wire [5:0] remap_rd_addr;
+  wire [159:0] remap_rd_data;
+  wire mask_rd_en;
+  wire [5:0] mask_rd_beam;
+  wire [5:0] mask_rd_addr;
+  wire [15:0] mask_rd_data;
+  wire ev_dropped;
+  wire ev_short;
+  wire ev_long;
+  wire ev_bad_beam;
+  wire ev_missing;
+  wire [47:0] ing_frame;
+  logic ev_stopped = 1'b0;
+  wire irq;
+
+  izs_regs #(
+      .MAX_BEAMS(MAX_BEAMS)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_apb_psel(psel),
+      .s_apb_penable(penable),
+      .s_apb_pwrite(pwrite),
+      .s_apb_paddr(paddr),
+      .s_apb_pwdata(pwdata),
+      .s_apb_pstrb(4'hF),
+      .s_apb_pprot(3'h0),
+      .s_apb_prdata(prdata),
+      .s_apb_pready(pready),
+      .s_apb_pslverr(pslverr),
+      .cfg_running(cfg_running),
+      .cfg_beams(cfg_beams),
+      .cfg_pass_en(cfg_pass_en),
+      .cfg_snr_thr(cfg_snr_thr),
+      .cfg_zdm_en(cfg_zdm_en),
+      .cfg_zdm_level(cfg_zdm_level),
+      .cfg_dec_sum(cfg_dec_sum),
+      .cfg_mem_base(cfg_mem_base),
+      .cfg_stop_req(cfg_stop_req),
+      .cfg_run_req(cfg_run_req),
+      .cfg_activate(cfg_activate),
+      .cfg_chg_remap(cfg_chg_remap),
+      .cfg_chg_zdm(cfg_chg_zdm),
+      .cfg_chg_mask(cfg_chg_mask),
+      .cfg_chg_dec(cfg_chg_dec),
+      .cfg_beams_old(cfg_beams_old),
+      .cfg_pass_en_old(cfg_pass_en_old),
+      .ing_boundary(ing_boundary),
+      .remap_rd_en(remap_rd_en),
+      .remap_rd_addr(remap_rd_addr),
+      .remap_rd_data(remap_rd_data),
+      .mask_rd_en(mask_rd_en),
+      .mask_rd_beam(mask_rd_beam),
+      .mask_rd_addr(mask_rd_addr),
+      .mask_rd_data(mask_rd_data),
+      .ev_dropped(ev_dropped),
+      .ev_short(ev_short),
+      .ev_long(ev_long),
+      .ev_bad_beam(ev_bad_beam),
+      .ev_missing(ev_missing),
+      .ev_shed(1'b0),
+      .ev_rd_err(1'b0),
+      .ev_wr_err(1'b0),
+      .ev_cand(1'b0),
+      .ev_storm(1'b0),
+      .ev_job_done(1'b0),
+      .busy_tree1(1'b0),
+      .busy_tree2(1'b0),
+      .busy_back(1'b0),
+      .ev_stopped(ev_stopped),
+      .st_drained(1'b0),
+      .st_stopping(1'b0),
+      .ing_frame(ing_frame),
+      .irq(irq)
+  );
+
+  izs_ingest #(
+      .MAX_BEAMS(MAX_BEAMS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_spec_tvalid(s_valid),
+      .s_axis_spec_tready(s_ready),
+      .s_axis_spec_tdata(s_data),
+      .s_axis_spec_tuser(s_user),
+      .s_axis_spec_tlast(s_last),
+      .cfg_beams(cfg_beams),
+      .cfg_pass_en(cfg_pass_en),
+      .cfg_snr_thr(cfg_snr_thr),
+      .cfg_zdm_en(cfg_zdm_en),
+      .cfg_zdm_level(cfg_zdm_level),
+      .cfg_dec_sum(cfg_dec_sum),
+      .cfg_stop_req(cfg_stop_req),
+      .cfg_run_req(cfg_run_req),
+      .cfg_activate(cfg_activate),
+      .cfg_chg_remap(cfg_chg_remap),
+      .cfg_chg_zdm(cfg_chg_zdm),
+      .cfg_chg_mask(cfg_chg_mask),
+      .cfg_chg_dec(cfg_chg_dec),
+      .cfg_beams_old(cfg_beams_old),
+      .cfg_pass_en_old(cfg_pass_en_old),
+      .ing_boundary(ing_boundary),
+      .remap_rd_en(remap_rd_en),
+      .remap_rd_addr(remap_rd_addr),
+      .remap_rd_data(remap_rd_data),
+      .mask_rd_en(mask_rd_en),
+      .mask_rd_beam(mask_rd_beam),
+      .mask_rd_addr(mask_rd_addr),
+      .mask_rd_data(mask_rd_data),
+      .ev_dropped(ev_dropped),
+      .ev_short(ev_short),
+      .ev_long(ev_long),
+      .ev_bad_beam(ev_bad_beam),
+      .ev_missing(ev_missing),
+      .ing_frame(ing_frame),
+      .ing_valid(ing_valid),
+      .ing_ready(ing_ready),
+      .ing_beam(ing_beam),
+      .ing_sample(ing_sample),
+      .ing_beat(ing_beat),
+      .ing_last(ing_last),
+      .ing_rows(ing_rows),
+      .ing_live(ing_live),
+      .ing_start(ing_start),
+      .ing_close(ing_close),
+      .ing_close_pass(ing_close_pass),
+      .ing_snr_thr(ing_snr_thr),
+      .ing_pass_en(ing_pass_en),
+      .ing_dec_sum(ing_dec_sum),
+      .ing_live_count(ing_live_count)
+  );
+
+  // MODEL TYPES
+  class Spectrum;
+    int user;
+    int beats;  // beats sent
+    bit tlast;  // TLAST on the last beat sent
+    bit dropped;
+    byte unsigned data[CH];
+  endclass
+
+  class Expect;
+    bit close;
+    int close_pass;
+    int beam;
+    longint sample;
+    int start;
+    int rows[ROWS];
+    bit live[ROWS];
+    int live_count;
+    int snr;
+    int pass_en;
+    int dec;
+  endclass
+
+  // MODEL CONFIGURATION, ACTIVE AND SHADOW
+  int remap_act[CH];
+  int remap_sh[CH];
+  bit mask_act[MAX_BEAMS][CH];
+  bit mask_sh[MAX_BEAMS][CH];
+  int zdm_act, level_act, dec_act, beams_act, pass_act, snr_act;
+  int zdm_sh, level_sh, dec_sh, beams_sh, pass_sh, snr_sh;
+  bit written_remap, written_ctrl;
+  bit written_mask[MAX_BEAMS];
+  bit model_pending;
+  bit model_running;
+
+  // MODEL FRAMING
+  bit open_frame;
+  bit draining;
+  int next_beam;
+  longint frame;
+  int start_bits[MAX_BEAMS];
+  int n_short, n_long, n_bad, n_missing, n_dropped;
+
+  Expect exp_q[$];
+  Spectrum send_q[$];
+  bit sending = 0;
+  int errors = 0;
+  int cycle = 0;
+  int watchdog = 3000000;
+  int ready_pct = 100;
+  int gap_pct = 0;
+  int spectra_out = 0;
+  int closes_out = 0;
+  string mode;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog) begin
+      $fatal(1, "watchdog: %0d cycles, %0d outputs pending", cycle, exp_q.size());
+    end
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    $error("%s (cycle %0d)", what, cycle);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // ROWS OF ONE SPECTRUM
+  function automatic void form_rows(Expect e, int beam, Spectrum s);
+    bit use_ch[CH];
+    int x[CH];
+    int n;
+    int sum;
+    int high;
+    int low;
+    bit up;
+    for (int r = 0; r < ROWS; r++) begin
+      e.rows[r] = 0;
+      e.live[r] = 0;
+    end
+    n   = 0;
+    sum = 0;
+    for (int c = 0; c < CH; c++) begin
+      x[c] = (s == null) ? 0 : s.data[c];
+      if (s != null && c >= 16 * s.beats) x[c] = 0;
+      if (!mask_act[beam][c]) begin
+        n++;
+        sum += x[c];
+      end
+    end
+    if (zdm_act && n > 0 && s != null) begin
+      longint recip;
+      longint mean;
+      recip = ((64'd1 << 25) + n) / (2 * n);
+      mean  = (sum * recip + (64'd1 << 23)) >> 24;
+      for (int c = 0; c < CH; c++) begin
+        if (!mask_act[beam][c]) begin
+          int v;
+          v = x[c] - int'(mean) + level_act;
+          x[c] = v < 0 ? 0 : v > 255 ? 255 : v;
+        end
+      end
+    end
+    up   = remap_act[0] <= remap_act[CH-1];
+    high = remap_act[0];
+    low  = remap_act[0];
+    for (int c = 0; c < CH; c++) begin
+      bit broken;
+      broken = up ? remap_act[c] < high : remap_act[c] > low;
+      if (remap_act[c] > high) high = remap_act[c];
+      if (remap_act[c] < low) low = remap_act[c];
+      if (!mask_act[beam][c] && !broken) begin
+        e.rows[remap_act[c]] += x[c];
+        e.live[remap_act[c]] = 1;
+      end
+    end
+    e.live_count = 0;
+    for (int r = 0; r < ROWS; r++) begin
+      if (e.rows[r] > 1023) e.rows[r] = 1023;
+      if (e.live[r]) e.live_count++;
+    end
+  endfunction
+
+  function automatic void expect_spectrum(int beam, Spectrum s);
+    Expect e;
+    e = new();
+    e.close = 0;
+    e.beam = beam;
+    e.sample = frame;
+    e.start = start_bits[beam];
+    start_bits[beam] = 0;
+    e.snr = snr_act;
+    e.pass_en = pass_act;
+    e.dec = dec_act;
+    form_rows(e, beam, s);
+    exp_q.push_back(e);
+  endfunction
+
+  function automatic void expect_close(int beam, int passes);
+    Expect e;
+    e = new();
+    e.close = 1;
+    e.beam = beam;
+    e.close_pass = passes;
+    exp_q.push_back(e);
+  endfunction
+
+  function automatic void dead_fill(int upto);
+    while (next_beam < upto) begin
+      n_missing++;
+      expect_spectrum(next_beam, null);
+      next_beam++;
+    end
+  endfunction
+
+  function automatic void model_activate(bit at_boundary);
+    int beams_old;
+    int pass_old;
+    int dec_change;
+    beams_old  = beams_act;
+    pass_old   = pass_act;
+    remap_act  = remap_sh;
+    mask_act   = mask_sh;
+    dec_change = 0;
+    if (written_ctrl) begin
+      dec_change = 4'b1110;
+    end
+    zdm_act = zdm_sh;
+    level_act = level_sh;
+    dec_act = dec_sh;
+    beams_act = beams_sh;
+    pass_act = pass_sh;
+    snr_act = snr_sh;
+    model_pending = 0;
+    if (at_boundary) begin
+      for (int b = 0; b < MAX_BEAMS; b++) begin
+        if (b >= beams_old && b < beams_act) start_bits[b] = 15;
+        if (written_remap || written_ctrl || written_mask[b]) start_bits[b] = 15;
+        start_bits[b] |= (pass_act & ~pass_old) | dec_change;
+      end
+      for (int b = 0; b < MAX_BEAMS; b++) begin
+        if (b >= beams_act && b < beams_old) expect_close(b, 15);
+        else if (b < beams_act && b < beams_old && (pass_old & ~pass_act) != 0)
+          expect_close(b, pass_old & ~pass_act);
+      end
+    end
+    written_remap = 0;
+    written_ctrl  = 0;
+    for (int b = 0; b < MAX_BEAMS; b++) written_mask[b] = 0;
+  endfunction
+
+  // MODEL FEED IN ARRIVAL ORDER
+  function automatic void model_feed(Spectrum s);
+    bit is_long;
+    is_long = s.beats > 48 || (s.beats == 48 && !s.tlast);
+    if (draining) begin
+      draining = !s.tlast;
+      return;
+    end
+    if (s.beats == 48 && !s.tlast) draining = 1;
+    if (!model_running) return;
+    if (s.beats < 48) n_short++;
+    if (is_long) n_long++;
+    if (s.beats > 48) s.beats = 48;
+    if (s.user >= beams_act) begin
+      n_bad++;
+      return;
+    end
+    if (!open_frame || s.user < next_beam) begin
+      if (open_frame) dead_fill(beams_act);
+      frame = open_frame ? frame + 1 : 0;
+      open_frame = 1;
+      next_beam = 0;
+      if (frame % 1024 == 0 && model_pending) model_activate(1);
+      if (s.user >= beams_act) begin
+        n_bad++;
+        return;
+      end
+    end
+    dead_fill(s.user);
+    if (s.dropped) begin
+      n_dropped++;
+      expect_spectrum(s.user, null);
+    end else begin
+      expect_spectrum(s.user, s);
+    end
+    next_beam = s.user + 1;
+  endfunction
+
+  // APB
+  task automatic apb(input bit write, input [15:0] addr, input [31:0] wdata, output [31:0] rdata,
+                     output bit err);
+    int waits;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    while (pready !== 1'b1) begin
+      @(negedge clk);
+      if (++waits > 10000) $fatal(1, "PREADY never came for %h", addr);
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic wr(input [15:0] addr, input [31:0] data);
+    bit [31:0] unused;
+    bit err;
+    apb(1'b1, addr, data, unused, err);
+    if (err) fail($sformatf("write %h = %h refused", addr, data));
+  endtask
+
+  task automatic rd(input [15:0] addr, output [31:0] data);
+    bit err;
+    apb(1'b0, addr, 32'h0, data, err);
+    if (err) fail($sformatf("read %h refused", addr));
+  endtask
+
+  task automatic set_remap(int c, int row);
+    remap_sh[c]   = row;
+    written_remap = 1;
+    wr(16'(`IZS_REG_REMAP_BASE + 4 * c), row);
+  endtask
+
+  task automatic set_mask_word(int beam, int w, bit [31:0] bits);
+    for (int i = 0; i < 32; i++) mask_sh[beam][32*w+i] = bits[i];
+    written_mask[beam] = 1;
+    wr(16'(`IZS_REG_MASK_BASE + 4 * (24 * beam + w)), bits);
+  endtask
+
+  task automatic set_ctrl(int zdm, int level, int dec);
+    zdm_sh = zdm;
+    level_sh = level;
+    dec_sh = dec;
+    written_ctrl = 1;
+    wr(`IZS_REG_CTRL, (dec << 17) | (level << 8) | zdm);
+  endtask
+
+  task automatic set_scalars(int beams, int pass_en, int snr);
+    beams_sh = beams;
+    pass_sh  = pass_en;
+    snr_sh   = snr;
+    wr(`IZS_REG_BEAMS, beams);
+    wr(`IZS_REG_PASS_EN, pass_en);
+    wr(`IZS_REG_SNR_THR, snr);
+  endtask
+
+  task automatic commit();
+    bit [31:0] status;
+    wr(`IZS_REG_CMD, `IZS_CMD_COMMIT);
+    if (model_running) begin
+      model_pending = 1;
+    end else begin
+      model_activate(0);
+      do rd(`IZS_REG_STATUS, status); while (status[2]);
+    end
+  endtask
+
+  task automatic run();
+    wr(`IZS_REG_CMD, `IZS_CMD_RUN);
+    model_running = 1;
+    open_frame = 0;
+    next_beam = 0;
+    frame = 0;
+    for (int b = 0; b < MAX_BEAMS; b++) start_bits[b] = 15;
+  endtask
+
+  task automatic wait_outputs();
+    while (send_q.size() != 0 || sending || exp_q.size() != 0) @(negedge clk);
+  endtask
+
+  // Emulates the drained report of the scheduler once the closes are out.
+  task automatic stop();
+    bit [31:0] status;
+    wait_outputs();
+    wr(`IZS_REG_CMD, `IZS_CMD_STOP);
+    if (open_frame) dead_fill(beams_act);
+    for (int b = 0; b < beams_act; b++) expect_close(b, 15);
+    model_running = 0;
+    wait_outputs();
+    @(negedge clk);
+    ev_stopped = 1'b1;
+    @(negedge clk);
+    ev_stopped = 1'b0;
+    rd(`IZS_REG_STATUS, status);
+    if (status[0]) fail("still RUNNING after the stop");
+  endtask
+
+  // TABLE PATTERNS
+  // Rows climb in steps of 0 to 3, so up to four channels share a row at the low end.
+  task automatic make_remap(bit up, int broken_entries, int max_run);
+    int row;
+    int run_len;
+    int t[CH];
+    row = $urandom_range(20);
+    run_len = 1;
+    for (int c = 0; c < CH; c++) begin
+      t[c] = row;
+      if (c < 256) begin
+        if (run_len < max_run && $urandom_range(99) < 70) begin
+          run_len++;
+        end else begin
+          row++;
+          run_len = 1;
+        end
+      end else if (c < 512) begin
+        row += 1;
+      end else begin
+        row += $urandom_range(1, 2);
+      end
+      if (row > 1023) row = 1023;
+    end
+    for (int i = 0; i < broken_entries; i++) begin
+      t[$urandom_range(1, CH-2)] = $urandom_range(1023);
+    end
+    for (int c = 0; c < CH; c++) begin
+      set_remap(c, up ? t[c] : t[CH-1-c]);
+    end
+  endtask
+
+  task automatic make_random_remap();
+    for (int c = 0; c < CH; c++) set_remap(c, $urandom_range(1023));
+  endtask
+
+  task automatic make_masks(int beams, int dead_pct, int all_dead_beam);
+    for (int b = 0; b < beams; b++) begin
+      for (int w = 0; w < 24; w++) begin
+        bit [31:0] bits;
+        for (int i = 0; i < 32; i++) bits[i] = $urandom_range(99) < dead_pct;
+        if (b == all_dead_beam) bits = 32'hFFFF_FFFF;
+        set_mask_word(b, w, bits);
+      end
+    end
+  endtask
+
+  // SPECTRUM GENERATION
+  function automatic Spectrum new_spectrum(int user, int beats, bit tlast, int base);
+    Spectrum s;
+    s = new();
+    s.user = user;
+    s.beats = beats;
+    s.tlast = tlast;
+    s.dropped = 0;
+    for (int c = 0; c < CH; c++) begin
+      int v;
+      v = base + $urandom_range(120) - 60;
+      s.data[c] = v < 0 ? 0 : v > 255 ? 255 : v;
+    end
+    return s;
+  endfunction
+
+  task automatic send(Spectrum s);
+    Spectrum copy;
+    copy = new s;
+    send_q.push_back(s);
+    model_feed(copy);
+  endtask
+
+  task automatic send_frame(int beams, int skip_pct);
+    for (int b = 0; b < beams; b++) begin
+      if ($urandom_range(99) >= skip_pct) send(new_spectrum(b, 48, 1, $urandom_range(40, 200)));
+    end
+  endtask
+
+  // Holds the generator until the backlog is small, so the spectrum FIFO never fills.
+  task automatic throttle(int limit);
+    while (exp_q.size() > limit || send_q.size() > limit) @(negedge clk);
+  endtask
+
+  // STREAM DRIVER
+
+  initial begin
+    Spectrum s;
+    forever begin
+      @(negedge clk);
+      s_valid = 1'b0;
+      s_last  = 1'b0;
+      if (send_q.size() != 0 && rst_n) begin
+        s = send_q.pop_front();
+        sending = 1;
+        for (int beat = 0; beat < s.beats && rst_n; beat++) begin
+          while ($urandom_range(
+              99
+          ) < gap_pct) begin
+            s_valid = 1'b0;
+            @(negedge clk);
+          end
+          s_valid = 1'b1;
+          s_user  = 8'(s.user);
+          s_last  = s.tlast && beat == s.beats - 1;
+          for (int i = 0; i < 16; i++) begin
+            s_data[8*i+:8] = (16 * beat + i < CH) ? s.data[16*beat+i] : 8'($urandom);
+          end
+          @(negedge clk);
+        end
+        s_valid = 1'b0;
+        s_last  = 1'b0;
+        sending = 0;
+      end
+    end
+  end
+
+  // ROW STREAM MONITOR
+  int hold_ready = 0;
+
+  initial begin
+    Expect e;
+    forever begin
+      @(negedge clk);
+      ing_ready = hold_ready == 0 && $urandom_range(99) < ready_pct;
+      if (rst_n && ing_valid && ing_ready) begin
+        if (exp_q.size() == 0) begin
+          fail($sformatf(
+               "unexpected beat: beam %0d beat %0d close %b", ing_beam, ing_beat, ing_close));
+        end else begin
+          e = exp_q[0];
+          if (e.close) begin
+            if (!ing_close || ing_beam != e.beam || ing_close_pass != e.close_pass) begin
+              fail($sformatf(
+                   "expected close of beam %0d passes %h, got close %b beam %0d %h",
+                   e.beam,
+                   e.close_pass,
+                   ing_close,
+                   ing_beam,
+                   ing_close_pass
+                   ));
+            end
+            void'(exp_q.pop_front());
+            closes_out++;
+          end else begin
+            if (ing_close || ing_beam != e.beam || ing_sample != e.sample ||
+                ing_start != e.start || ing_live_count != e.live_count ||
+                ing_snr_thr != e.snr || ing_pass_en != e.pass_en || ing_dec_sum != e.dec) begin
+              fail($sformatf(
+                   "spectrum fields: close %b beam %0d/%0d sample %0d/%0d start %h/%h live %0d/%0d",
+                   ing_close,
+                   ing_beam,
+                   e.beam,
+                   ing_sample,
+                   e.sample,
+                   ing_start,
+                   e.start,
+                   ing_live_count,
+                   e.live_count
+                   ));
+            end
+            for (int i = 0; i < 8; i++) begin
+              int r;
+              r = 8 * ing_beat + i;
+              if (ing_rows[10*i+:10] != e.rows[r] || ing_live[i] != e.live[r]) begin
+                fail($sformatf(
+                     "beam %0d sample %0d row %0d: %0d live %b, expected %0d live %b",
+                     e.beam,
+                     e.sample,
+                     r,
+                     ing_rows[10*i+:10],
+                     ing_live[i],
+                     e.rows[r],
+                     e.live[r]
+                     ));
+              end
+            end
+            if (ing_beat == 127) begin
+              void'(exp_q.pop_front());
+              spectra_out++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // COUNTERS
+  task automatic check_counters();
+    bit [31:0] value;
+    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_SHORT), value);
+    if (value != n_short) fail($sformatf("CNT_SHORT %0d, expected %0d", value, n_short));
+    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_LONG), value);
+    if (value != n_long) fail($sformatf("CNT_LONG %0d, expected %0d", value, n_long));
+    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_BAD_BEAM), value);
+    if (value != n_bad) fail($sformatf("CNT_BAD_BEAM %0d, expected %0d", value, n_bad));
+    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_MISSING), value);
+    if (value != n_missing) fail($sformatf("CNT_MISSING %0d, expected %0d", value, n_missing));
+    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_DROPPED), value);
+    if (value != n_dropped) fail($sformatf("CNT_DROPPED %0d, expected %0d", value, n_dropped));
+  endtask
+
+  // SCENARIOS
+  task automatic scenario_rows();
+    // rising remap, masks, zero-DM
+    make_remap(1, 0, 4);
+    make_masks(4, 15, 3);
+    set_ctrl(1, $urandom_range(60, 200), 0);
+    set_scalars(4, 4'b1011, 16'h0900);
+    commit();
+    run();
+    for (int f = 0; f < 10; f++) begin
+      send_frame(4, 0);
+      throttle(12);
+    end
+    stop();
+    // falling remap with entries off the direction, more than four channels per row
+    make_remap(0, 12, 7);
+    make_masks(4, 30, -1);
+    set_ctrl($urandom_range(1), $urandom_range(255), 3'b101);
+    commit();
+    run();
+    for (int f = 0; f < 10; f++) begin
+      send_frame(4, 0);
+      throttle(12);
+    end
+    stop();
+    // random table, mostly broken entries
+    make_random_remap();
+    set_ctrl(0, 128, 0);
+    commit();
+    run();
+    for (int f = 0; f < 4; f++) begin
+      send_frame(4, 0);
+      throttle(12);
+    end
+    stop();
+  endtask
+
+  task automatic scenario_framing();
+    make_remap(1, 3, 3);
+    make_masks(6, 10, -1);
+    set_ctrl(1, 128, 0);
+    set_scalars(6, 4'b0001, 16'h0800);
+    commit();
+    run();
+    for (int f = 0; f < 14; f++) begin
+      for (int b = 0; b < 6; b++) begin
+        int kind;
+        kind = $urandom_range(99);
+        if (kind < 15) begin
+          // missing beam
+        end else if (kind < 25) begin
+          send(new_spectrum(b, $urandom_range(1, 47), 1, 120));
+        end else if (kind < 33) begin
+          send(new_spectrum(b, $urandom_range(49, 60), 1, 120));
+        end else if (kind < 36) begin
+          send(new_spectrum(b, 48, 0, 120));
+          send(new_spectrum(b, 5, 1, 120));
+        end else begin
+          send(new_spectrum(b, 48, 1, 120));
+        end
+        if ($urandom_range(99) < 10) send(new_spectrum($urandom_range(6, 255), 48, 1, 50));
+      end
+      throttle(10);
+    end
+    // stop in the middle of a frame
+    send(new_spectrum(0, 48, 1, 90));
+    send(new_spectrum(2, 48, 1, 90));
+    stop();
+    check_counters();
+    // spectra while stopped are discarded and not counted
+    send(new_spectrum(0, 10, 1, 90));
+    send(new_spectrum(9, 48, 1, 90));
+    repeat (400) @(negedge clk);
+    if (exp_q.size() != 0) fail("output while stopped");
+    check_counters();
+  endtask
+
+  task automatic scenario_drop();
+    make_remap(1, 0, 2);
+    make_masks(8, 5, -1);
+    set_ctrl(0, 128, 0);
+    set_scalars(8, 4'b0001, 16'h0800);
+    commit();
+    run();
+    hold_ready = 1;
+    for (int i = 0; i < MAX_BEAMS + 8; i++) begin
+      Spectrum s;
+      s = new_spectrum(i % 8, 48, 1, 100);
+      s.dropped = i >= MAX_BEAMS;
+      send(s);
+    end
+    while (send_q.size() != 0 || sending) @(negedge clk);
+    repeat (200) @(negedge clk);
+    hold_ready = 0;
+    stop();
+    check_counters();
+  endtask
+
+  // Variant 0 removes a beam and disables pass 1 with new tables and CTRL. Variant 1 adds a
+  // beam, enables passes 1 and 2, disables pass 0 and changes one beam's mask only.
+  task automatic scenario_boundary(int variant);
+    int beams_old;
+    int beams_new;
+    beams_old = variant == 0 ? 3 : 2;
+    beams_new = variant == 0 ? 2 : 3;
+    ready_pct = 100;
+    make_remap(1, 0, 3);
+    make_masks(3, 10, -1);
+    set_ctrl(0, 128, 0);
+    set_scalars(beams_old, variant == 0 ? 4'b0011 : 4'b0001, 16'h0800);
+    commit();
+    run();
+    for (int f = 0; f < 1020; f++) begin
+      send_frame(beams_old, 0);
+      throttle(20);
+    end
+    // Shadow writes, then a backlog across the boundary, then COMMIT with the backlog queued.
+    // The model takes the pending state before it sees frame 1024, as the DUT will.
+    hold_ready = 1;
+    if (variant == 0) begin
+      for (int i = 0; i < 20; i++) set_remap($urandom_range(CH - 1), $urandom_range(1023));
+      set_ctrl(1, 100, 3'b010);
+      set_scalars(beams_new, 4'b0001, 16'h0A00);
+    end else begin
+      set_scalars(beams_new, 4'b0110, 16'h0A00);
+    end
+    set_mask_word(1, 5, 32'hFFFF_0000);
+    model_pending = 1;
+    for (int f = 1020; f < 1024; f++) send_frame(beams_old, 0);
+    for (int f = 1024; f < 1028; f++) send_frame(3, 0);
+    while (send_q.size() != 0 || sending) @(negedge clk);
+    repeat (50) @(negedge clk);
+    if (exp_q.size() < 20) fail("backlog too small for the boundary check");
+    wr(`IZS_REG_CMD, `IZS_CMD_COMMIT);
+    hold_ready = 0;
+    for (int f = 1028; f < 1034; f++) begin
+      send_frame(3, 0);
+      throttle(20);
+    end
+    stop();
+    check_counters();
+  endtask
+
+  // MODEL DEFAULTS AFTER RESET
+  function automatic void model_reset();
+    for (int c = 0; c < CH; c++) begin
+      remap_sh[c] = 0;
+      for (int b = 0; b < MAX_BEAMS; b++) mask_sh[b][c] = 0;
+    end
+    zdm_sh = 0;
+    level_sh = 128;
+    dec_sh = 0;
+    beams_sh = 0;
+    pass_sh = 1;
+    snr_sh = 16'h800;
+    written_remap = 0;
+    written_ctrl = 0;
+    model_running = 0;
+    model_pending = 0;
+    draining = 0;
+    open_frame = 0;
+    model_activate(0);
+    n_short = 0;
+    n_long = 0;
+    n_bad = 0;
+    n_missing = 0;
+    n_dropped = 0;
+  endfunction
+
+  // Reset in mid-traffic, then a register write and a stream beat in the first cycle after it.
+  task automatic scenario_reset();
+    scenario_setup_rows(4);
+    for (int f = 0; f < 6; f++) begin
+      send_frame(4, 10);
+      throttle(12);
+    end
+    send_frame(4, 0);
+    repeat ($urandom_range(100, 600)) @(negedge clk);
+    rst_n = 1'b0;
+    send_q.delete();
+    exp_q.delete();
+    model_reset();
+    repeat (3) @(negedge clk);
+    if (s_ready !== 1'b0) fail("TREADY high in reset");
+    fork
+      wr(`IZS_REG_SNR_THR, 32'h0C00);
+      begin
+        repeat (2) @(negedge clk);
+        rst_n   = 1'b1;
+        s_valid = 1'b1;
+        s_user  = 8'd0;
+        s_last  = 1'b1;
+        @(negedge clk);
+        s_valid = 1'b0;
+        s_last  = 1'b0;
+      end
+    join
+    snr_sh = 16'h0C00;
+    repeat (20) @(negedge clk);
+    if (exp_q.size() != 0) fail("output after reset");
+    scenario_setup_rows(3);
+    for (int f = 0; f < 6; f++) begin
+      send_frame(3, 20);
+      throttle(12);
+    end
+    stop();
+    check_counters();
+  endtask
+
+  task automatic scenario_setup_rows(int beams);
+    make_remap($urandom_range(1), 4, 4);
+    make_masks(beams, 20, -1);
+    set_ctrl(1, $urandom_range(255), 0);
+    set_scalars(beams, 4'b0011, snr_sh);
+    commit();
+    run();
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("MODE=%s", mode)) mode = "rows";
+    void'($value$plusargs("READY=%d", ready_pct));
+    void'($value$plusargs("GAP=%d", gap_pct));
+    void'($value$plusargs("WATCHDOG=%d", watchdog));
+    model_reset();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    case (mode)
+      "rows": scenario_rows();
+      "framing": scenario_framing();
+      "drop": scenario_drop();
+      "boundary": scenario_boundary(0);
+      "boundary_add": scenario_boundary(1);
+      "reset": scenario_reset();
+      default: $fatal(1, "unknown MODE %s", mode);
+    endcase
+    if (spectra_out == 0) fail("no spectrum came out");
+    if (errors == 0) begin
+      $display("TEST PASSED: %0d spectra, %0d closes, %0d cycles", spectra_out, closes_out, cycle);
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,10 @@
+TESTS += ingest_rows ingest_framing ingest_drop ingest_boundary ingest_boundary_add ingest_reset
+QUICK_TESTS += ingest_rows
+INGEST_F := dv/unit/ingest/files.f
+INGEST_STATE := $(call sim_random_state,izs_ingest izs_regs)
+$(eval $(call sim_test,ingest_rows,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=rows +READY=70))
+$(eval $(call sim_test,ingest_framing,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=framing +READY=80 +GAP=10))
+$(eval $(call sim_test,ingest_drop,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=drop))
+$(eval $(call sim_test,ingest_boundary,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=boundary))
+$(eval $(call sim_test,ingest_reset,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=reset +READY=60 +GAP=5))
+$(eval $(call sim_test,ingest_boundary_add,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=boundary_add))
