@@ -469,6 +469,7 @@ cases:
 
 * an address that is not in the map (holes, REMAP above 767, MASK of a
   beam at or above ``MAX_BEAMS``), where a read returns 0,
+* an address with ``s_apb_paddr[1:0]`` not zero, where a read returns 0,
 * a write to ``ID``, ``STATUS``, ``FRAME_LO`` or ``FRAME_HI``,
 * a write to ``BEAMS`` of a value above ``MAX_BEAMS`` (the whole 32-bit
   value is compared),
@@ -572,7 +573,9 @@ STOP
    cycles).
 
 Spectra that arrive while not RUNNING or while STOPPING are accepted and
-discarded without counting.
+discarded without counting. Spectra still queued in the input FIFO when
+STOP is written are discarded without counting, and their slots are not
+dead-filled.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -682,9 +685,13 @@ A spectrum is 48 beats of 16 channels. The beam number is taken from
 
 The input FIFO holds ``MAX_BEAMS`` whole spectra. A spectrum whose first
 beat finds no free slot is dropped and counted in ``CNT_DROPPED`` only.
-Its beats up to TLAST are discarded, it is not checked for length, and it
-keeps its place in the frame sequence with a dead-filled slot (a dropped
-spectrum whose beam proves bad is ignored without further count). At 64
+Its beats up to TLAST are discarded, and it keeps its place in the frame
+sequence with a dead-filled slot (a dropped spectrum whose beam proves bad
+is ignored without further count).
+
+The length checks apply to every spectrum received while RUNNING, so a
+short or long spectrum is counted in ``CNT_SHORT`` or ``CNT_LONG`` even
+when it is also dropped or has a bad beam. At 64
 beams ingest processes one frame in about half a sample time, so no
 spectrum is dropped while frame k arrives within the k-th interval of
 31,457 cycles after the first, at any rate within it.
@@ -824,6 +831,11 @@ job carries a valid range [vstart, vend] of tile positions:
 
 Positions before the beam's first data start, block -1 included, hold no
 data.
+
+A pass sample whose native samples straddle a *configuration* data start
+(the sample just before k0) is written with every row zero. Apart from
+its values it is an ordinary sample of its block, and a job whose valid
+range covers it searches it.
 
 An output sample of trial T at tile position tau (1,024 to 2,047) holds
 data if tau - T >= vstart and tau <= vend, because its dispersion sweep
