@@ -59,6 +59,7 @@ module izs_ingest #(
     output wire [`IZS_ROWS_PER_BEAT*`IZS_ROW_W-1:0] ing_rows,
     output wire [           `IZS_ROWS_PER_BEAT-1:0] ing_live,
     output wire [                  `IZS_PASSES-1:0] ing_start,
+    output wire [                  `IZS_PASSES-1:0] ing_start_cfg,
     output wire                                     ing_close,
     output wire [                  `IZS_PASSES-1:0] ing_close_pass,
     output wire [                   `IZS_SNR_W-1:0] ing_snr_thr,
@@ -302,6 +303,7 @@ module izs_ingest #(
   wire [              5:0] job_last_beat;
   wire [`IZS_SAMPLE_W-1:0] job_sample;
   wire [  `IZS_PASSES-1:0] job_start;
+  wire [  `IZS_PASSES-1:0] job_start_cfg;
   wire [  `IZS_PASSES-1:0] job_close_pass;
   wire                     job_zdm_en;
   wire [              7:0] job_zdm_level;
@@ -346,6 +348,7 @@ module izs_ingest #(
       .job_last_beat(job_last_beat),
       .job_sample(job_sample),
       .job_start(job_start),
+      .job_start_cfg(job_start_cfg),
       .job_close_pass(job_close_pass),
       .job_zdm_en(job_zdm_en),
       .job_zdm_level(job_zdm_level),
@@ -375,6 +378,7 @@ module izs_ingest #(
   wire [                  `IZS_BEAM_W-1:0] info_beam;
   wire [                `IZS_SAMPLE_W-1:0] info_sample;
   wire [                  `IZS_PASSES-1:0] info_start;
+  wire [                  `IZS_PASSES-1:0] info_start_cfg;
   wire [                   `IZS_SNR_W-1:0] info_snr_thr;
   wire [                  `IZS_PASSES-1:0] info_pass_en;
   wire [                              3:1] info_dec_sum;
@@ -395,6 +399,7 @@ module izs_ingest #(
       .job_last_beat(job_last_beat),
       .job_sample(job_sample),
       .job_start(job_start),
+      .job_start_cfg(job_start_cfg),
       .job_close_pass(job_close_pass),
       .job_zdm_en(job_zdm_en),
       .job_zdm_level(job_zdm_level),
@@ -431,6 +436,7 @@ module izs_ingest #(
       .info_beam(info_beam),
       .info_sample(info_sample),
       .info_start(info_start),
+      .info_start_cfg(info_start_cfg),
       .info_snr_thr(info_snr_thr),
       .info_pass_en(info_pass_en),
       .info_dec_sum(info_dec_sum),
@@ -456,6 +462,7 @@ module izs_ingest #(
       .info_beam(info_beam),
       .info_sample(info_sample),
       .info_start(info_start),
+      .info_start_cfg(info_start_cfg),
       .info_snr_thr(info_snr_thr),
       .info_pass_en(info_pass_en),
       .info_dec_sum(info_dec_sum),
@@ -469,6 +476,7 @@ module izs_ingest #(
       .ing_rows(ing_rows),
       .ing_live(ing_live),
       .ing_start(ing_start),
+      .ing_start_cfg(ing_start_cfg),
       .ing_close(ing_close),
       .ing_close_pass(ing_close_pass),
       .ing_snr_thr(ing_snr_thr),

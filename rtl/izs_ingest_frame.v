@@ -43,6 +43,7 @@ module izs_ingest_frame #(
     output wire [                  5:0] job_last_beat,
     output wire [    `IZS_SAMPLE_W-1:0] job_sample,
     output wire [      `IZS_PASSES-1:0] job_start,
+    output wire [      `IZS_PASSES-1:0] job_start_cfg,
     output wire [      `IZS_PASSES-1:0] job_close_pass,
     output wire                         job_zdm_en,
     output wire [                  7:0] job_zdm_level,
@@ -91,6 +92,7 @@ module izs_ingest_frame #(
   reg [`IZS_BEAM_CNT_W-1:0] close_new_reg;
   reg [`IZS_PASSES-1:0] close_off_reg;
   reg [MAX_BEAMS*`IZS_PASSES-1:0] start_reg;
+  reg [MAX_BEAMS*`IZS_PASSES-1:0] start_kind_reg;  // a start of type start is pending
   reg boundary_reg;
   reg missing_reg;
   reg bad_reg;
@@ -105,6 +107,7 @@ module izs_ingest_frame #(
   reg [5:0] job_last_beat_reg;
   reg [`IZS_SAMPLE_W-1:0] job_sample_reg;
   reg [`IZS_PASSES-1:0] job_start_reg;
+  reg [`IZS_PASSES-1:0] job_start_cfg_reg;
   reg [`IZS_PASSES-1:0] job_close_pass_reg;
   reg job_zdm_en_reg;
   reg [7:0] job_zdm_level_reg;
@@ -295,7 +298,8 @@ module izs_ingest_frame #(
   // Every (beam, pass) restarts its data at RUN, and at an activation that adds the beam,
   // changes its row content, enables the pass or changes the decimation feeding it.
   wire [`IZS_PASSES-1:0] dec_change = {|cfg_chg_dec[3:1], |cfg_chg_dec[2:1], cfg_chg_dec[1], 1'b0};
-  wire [`IZS_PASSES-1:0] pass_change = (cfg_pass_en & ~cfg_pass_en_old) | dec_change;
+  wire [`IZS_PASSES-1:0] pass_added = cfg_pass_en & ~cfg_pass_en_old;
+  wire [`IZS_PASSES-1:0] pass_change = pass_added | dec_change;
   wire row_change_all = cfg_chg_remap || cfg_chg_zdm;
   wire apply_change = state_reg == ST_ACTIVATE && cfg_activate;
 
@@ -308,14 +312,20 @@ module izs_ingest_frame #(
       always @(posedge clk) begin
         if (!rst_n) begin
           start_reg[beam*`IZS_PASSES+:`IZS_PASSES] <= {`IZS_PASSES{1'b0}};
+          start_kind_reg[beam*`IZS_PASSES+:`IZS_PASSES] <= {`IZS_PASSES{1'b0}};
         end else if (cfg_run_req) begin
           start_reg[beam*`IZS_PASSES+:`IZS_PASSES] <= ALL_PASSES;
+          start_kind_reg[beam*`IZS_PASSES+:`IZS_PASSES] <= ALL_PASSES;
         end else if (apply_change) begin
           start_reg[beam*`IZS_PASSES+:`IZS_PASSES] <=
               start_reg[beam*`IZS_PASSES+:`IZS_PASSES] | pass_change |
               (added || row_change_all || cfg_chg_mask[beam] ? ALL_PASSES : {`IZS_PASSES{1'b0}});
+          start_kind_reg[beam*`IZS_PASSES+:`IZS_PASSES] <=
+              start_kind_reg[beam*`IZS_PASSES+:`IZS_PASSES] | pass_added |
+              (added ? ALL_PASSES : {`IZS_PASSES{1'b0}});
         end else if (taken) begin
           start_reg[beam*`IZS_PASSES+:`IZS_PASSES] <= {`IZS_PASSES{1'b0}};
+          start_kind_reg[beam*`IZS_PASSES+:`IZS_PASSES] <= {`IZS_PASSES{1'b0}};
         end
       end
     end
@@ -339,6 +349,8 @@ module izs_ingest_frame #(
       job_last_beat_reg <= desc_last_beat;
       job_sample_reg <= frame_reg;
       job_start_reg <= start_reg[emit_beam*`IZS_PASSES+:`IZS_PASSES];
+      job_start_cfg_reg <= start_reg[emit_beam*`IZS_PASSES+:`IZS_PASSES] &
+          ~start_kind_reg[emit_beam*`IZS_PASSES+:`IZS_PASSES];
       job_close_pass_reg <= emit_close;
       job_zdm_en_reg <= cfg_zdm_en;
       job_zdm_level_reg <= cfg_zdm_level;
@@ -370,6 +382,7 @@ module izs_ingest_frame #(
   assign job_last_beat = job_last_beat_reg;
   assign job_sample = job_sample_reg;
   assign job_start = job_start_reg;
+  assign job_start_cfg = job_start_cfg_reg;
   assign job_close_pass = job_close_pass_reg;
   assign job_zdm_en = job_zdm_en_reg;
   assign job_zdm_level = job_zdm_level_reg;

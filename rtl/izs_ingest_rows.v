@@ -25,6 +25,7 @@ module izs_ingest_rows #(
     input  wire [  `IZS_BEAM_W-1:0] info_beam,
     input  wire [`IZS_SAMPLE_W-1:0] info_sample,
     input  wire [  `IZS_PASSES-1:0] info_start,
+    input  wire [  `IZS_PASSES-1:0] info_start_cfg,
     input  wire [   `IZS_SNR_W-1:0] info_snr_thr,
     input  wire [  `IZS_PASSES-1:0] info_pass_en,
     input  wire [              3:1] info_dec_sum,
@@ -40,6 +41,7 @@ module izs_ingest_rows #(
     output wire [`IZS_ROWS_PER_BEAT*`IZS_ROW_W-1:0] ing_rows,
     output wire [           `IZS_ROWS_PER_BEAT-1:0] ing_live,
     output wire [                  `IZS_PASSES-1:0] ing_start,
+    output wire [                  `IZS_PASSES-1:0] ing_start_cfg,
     output wire                                     ing_close,
     output wire [                  `IZS_PASSES-1:0] ing_close_pass,
     output wire [                   `IZS_SNR_W-1:0] ing_snr_thr,
@@ -54,7 +56,7 @@ module izs_ingest_rows #(
   localparam PART_W = 10;  // four channels
   localparam SUM_W = 12;  // sixteen channels
   localparam BEAT_W = LANES * 8 + LANES + LANES * ROW_W + 7 + 1 + 1;
-  localparam INFO_W = 1 + `IZS_PASSES + `IZS_BEAM_W + `IZS_SAMPLE_W + `IZS_PASSES +
+  localparam INFO_W = 1 + `IZS_PASSES + `IZS_BEAM_W + `IZS_SAMPLE_W + 2 * `IZS_PASSES +
       `IZS_SNR_W + `IZS_PASSES + 3 + `IZS_LIVE_W;
   localparam OUT_DEPTH = 8;
   localparam OUT_W = INFO_W + 7 + 1 + ROWS * ROW_W + ROWS;
@@ -109,6 +111,7 @@ module izs_ingest_rows #(
         info_beam,
         info_sample,
         info_start,
+        info_start_cfg,
         info_snr_thr,
         info_pass_en,
         info_dec_sum,
@@ -382,6 +385,7 @@ module izs_ingest_rows #(
     ing_beam,
     ing_sample,
     ing_start,
+    ing_start_cfg,
     ing_snr_thr,
     ing_pass_en,
     ing_dec_sum,

@@ -19,6 +19,7 @@ module izs_ingest_spec #(
     input  wire [                  5:0] job_last_beat,
     input  wire [    `IZS_SAMPLE_W-1:0] job_sample,
     input  wire [      `IZS_PASSES-1:0] job_start,
+    input  wire [      `IZS_PASSES-1:0] job_start_cfg,
     input  wire [      `IZS_PASSES-1:0] job_close_pass,
     input  wire                         job_zdm_en,
     input  wire [                  7:0] job_zdm_level,
@@ -63,6 +64,7 @@ module izs_ingest_spec #(
     output wire [  `IZS_BEAM_W-1:0] info_beam,
     output wire [`IZS_SAMPLE_W-1:0] info_sample,
     output wire [  `IZS_PASSES-1:0] info_start,
+    output wire [  `IZS_PASSES-1:0] info_start_cfg,
     output wire [   `IZS_SNR_W-1:0] info_snr_thr,
     output wire [  `IZS_PASSES-1:0] info_pass_en,
     output wire [              3:1] info_dec_sum,
@@ -94,6 +96,7 @@ module izs_ingest_spec #(
 
   reg [2:0] state_reg;
   reg [5:0] step_reg;
+  reg [5:0] back_step_reg;  // LAST_BEAT - step_reg in pass B
   reg head_reg;  // pass A step that fetches REMAP[767]
   reg [1:0] zdm_step_reg;
   reg [CREDIT_W-1:0] credit_reg;
@@ -106,6 +109,7 @@ module izs_ingest_spec #(
   reg [5:0] last_beat_reg;
   reg [`IZS_SAMPLE_W-1:0] sample_reg;
   reg [`IZS_PASSES-1:0] start_reg;
+  reg [`IZS_PASSES-1:0] start_cfg_reg;
   reg [`IZS_PASSES-1:0] close_pass_reg;
   reg zdm_en_reg;
   reg [7:0] zdm_level_reg;
@@ -128,8 +132,11 @@ module izs_ingest_spec #(
 
   // ZERO-DM
   reg [RECIP_W-1:0] recip_reg;
-  reg [19:0] prod_hi_reg;  // S x R is below 2^32
-  reg [29:0] prod_lo_reg;
+  reg [21:0] part_hh_reg;  // S x R in four partial products
+  reg [20:0] part_hl_reg;
+  reg [21:0] part_lh_reg;
+  reg [20:0] part_ll_reg;
+  reg [8:0] round_reg;  // S x R bits 31:23
   reg [7:0] mean_reg;
   reg signed [9:0] delta_reg;
   reg zdm_on_reg;
@@ -140,7 +147,7 @@ module izs_ingest_spec #(
   wire in_b = state_reg == ST_PASS_B;
   wire credit_ok = credit_reg != CREDITS;
   wire [5:0] beat_a = head_reg ? LAST_BEAT : step_reg;
-  wire [5:0] beat_b = up_reg ? step_reg : LAST_BEAT - step_reg;
+  wire [5:0] beat_b = up_reg ? step_reg : back_step_reg;
   wire [5:0] beat = in_a ? beat_a : beat_b;
   wire want_data = !dead_reg && beat <= last_beat_reg && !(in_a && head_reg);
   wire issue = in_a || (in_b && credit_ok);
@@ -205,17 +212,64 @@ module izs_ingest_spec #(
     cap_break_reg <= t1_break_reg;
   end
 
-  // PASS A STAGE 2: LANE PREFIXES
+  // PASS A STAGE 1: LANE PREFIXES OVER FOUR
+  // The prefix tree is split after span 2 to keep two compare levels per cycle.
+  localparam SPLIT_SPAN = 4;
+
   wire cap_a = cap_valid_reg && !cap_b_reg && !cap_head_reg;
-  reg [LANES*ROW_W-1:0] pre_max;
-  reg [LANES*ROW_W-1:0] pre_min;
+  reg [LANES*ROW_W-1:0] near_max;
+  reg [LANES*ROW_W-1:0] near_min;
   integer lane;
   integer span;
 
   always @(*) begin
-    pre_max = cap_rows_reg;
-    pre_min = cap_rows_reg;
-    for (span = 1; span < LANES; span = span * 2) begin
+    near_max = cap_rows_reg;
+    near_min = cap_rows_reg;
+    for (span = 1; span < SPLIT_SPAN; span = span * 2) begin
+      for (lane = LANES - 1; lane >= span; lane = lane - 1) begin
+        if (near_max[(lane-span)*ROW_W+:ROW_W] > near_max[lane*ROW_W+:ROW_W]) begin
+          near_max[lane*ROW_W+:ROW_W] = near_max[(lane-span)*ROW_W+:ROW_W];
+        end
+        if (near_min[(lane-span)*ROW_W+:ROW_W] < near_min[lane*ROW_W+:ROW_W]) begin
+          near_min[lane*ROW_W+:ROW_W] = near_min[(lane-span)*ROW_W+:ROW_W];
+        end
+      end
+    end
+  end
+
+  reg                   a1_valid_reg;
+  reg [            5:0] a1_beat_reg;
+  reg [      LANES-1:0] a1_live_reg;
+  reg [    LANES*8-1:0] a1_x_reg;
+  reg [LANES*ROW_W-1:0] a1_rows_reg;
+  reg [LANES*ROW_W-1:0] a1_max_reg;
+  reg [LANES*ROW_W-1:0] a1_min_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a1_valid_reg <= 1'b0;
+    end else begin
+      a1_valid_reg <= cap_a;
+    end
+  end
+
+  always @(posedge clk) begin
+    a1_beat_reg <= cap_beat_reg;
+    a1_live_reg <= ~cap_mask_reg;
+    a1_x_reg    <= cap_x_reg;
+    a1_rows_reg <= cap_rows_reg;
+    a1_max_reg  <= near_max;
+    a1_min_reg  <= near_min;
+  end
+
+  // PASS A STAGE 2: LANE PREFIXES
+  reg [LANES*ROW_W-1:0] pre_max;
+  reg [LANES*ROW_W-1:0] pre_min;
+
+  always @(*) begin
+    pre_max = a1_max_reg;
+    pre_min = a1_min_reg;
+    for (span = SPLIT_SPAN; span < LANES; span = span * 2) begin
       for (lane = LANES - 1; lane >= span; lane = lane - 1) begin
         if (pre_max[(lane-span)*ROW_W+:ROW_W] > pre_max[lane*ROW_W+:ROW_W]) begin
           pre_max[lane*ROW_W+:ROW_W] = pre_max[(lane-span)*ROW_W+:ROW_W];
@@ -239,15 +293,15 @@ module izs_ingest_spec #(
     if (!rst_n) begin
       a2_valid_reg <= 1'b0;
     end else begin
-      a2_valid_reg <= cap_a;
+      a2_valid_reg <= a1_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    a2_beat_reg <= cap_beat_reg;
-    a2_live_reg <= ~cap_mask_reg;
-    a2_x_reg <= cap_x_reg;
-    a2_rows_reg <= cap_rows_reg;
+    a2_beat_reg <= a1_beat_reg;
+    a2_live_reg <= a1_live_reg;
+    a2_x_reg <= a1_x_reg;
+    a2_rows_reg <= a1_rows_reg;
     a2_max_reg <= pre_max;
     a2_min_reg <= pre_min;
     if (cap_valid_reg && cap_head_reg) begin
@@ -416,7 +470,7 @@ module izs_ingest_spec #(
     end
   end
 
-  wire drained = !t1_valid_reg && !cap_valid_reg && !a2_valid_reg && !a3_valid_reg &&
+  wire drained = !t1_valid_reg && !cap_valid_reg && !a1_valid_reg && !a2_valid_reg && !a3_valid_reg &&
       !a4_valid_reg && !a5_valid_reg;
 
   // ZERO-DM MEAN
@@ -425,16 +479,21 @@ module izs_ingest_spec #(
       .recip(recip)
   );
 
-  // Only the integer part of the rounded mean is kept.
+  // The mean pipeline runs freely and settles before pass B reads the offset.
+  // The product stays below 2^32, so the bits above it are zero.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] mean_full = {prod_hi_reg, 12'h000} + {2'b00, prod_lo_reg} + 32'h0080_0000;
+  wire [42:0] prod_sum = {part_hh_reg, 21'd0} + {9'd0, part_lh_reg, 12'd0} +
+      {13'd0, part_hl_reg, 9'd0} + {22'd0, part_ll_reg};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     recip_reg   <= recip;
-    prod_hi_reg <= sum_reg * recip_reg[RECIP_W-1:12];
-    prod_lo_reg <= sum_reg * recip_reg[11:0];
-    mean_reg    <= mean_full[31:24];
+    part_hh_reg <= sum_reg[SUM_W-1:9] * recip_reg[RECIP_W-1:12];
+    part_hl_reg <= sum_reg[SUM_W-1:9] * recip_reg[11:0];
+    part_lh_reg <= sum_reg[8:0] * recip_reg[RECIP_W-1:12];
+    part_ll_reg <= sum_reg[8:0] * recip_reg[11:0];
+    round_reg   <= prod_sum[31:23];
+    mean_reg    <= round_reg[8:1] + {7'd0, round_reg[0]};
     delta_reg   <= $signed({2'b00, zdm_level_reg}) - $signed({2'b00, mean_reg});
     zdm_on_reg  <= zdm_en_reg && !dead_reg && count_reg != {COUNT_W{1'b0}};
   end
@@ -444,6 +503,7 @@ module izs_ingest_spec #(
     if (!rst_n) begin
       state_reg <= ST_IDLE;
       step_reg <= 6'd0;
+      back_step_reg <= LAST_BEAT;
       head_reg <= 1'b0;
       zdm_step_reg <= 2'd0;
       free_reg <= 1'b0;
@@ -482,12 +542,13 @@ module izs_ingest_spec #(
         end
         ST_ZDM: begin
           zdm_step_reg <= zdm_step_reg + 1'b1;
-          if (zdm_step_reg == 2'd3) begin
+          if (zdm_step_reg == 2'd2) begin
             state_reg <= ST_INFO;
           end
         end
         ST_INFO: begin
           step_reg <= 6'd0;
+          back_step_reg <= LAST_BEAT;
           if (info_ready) begin
             state_reg <= ST_PASS_B;
           end
@@ -495,6 +556,7 @@ module izs_ingest_spec #(
         ST_PASS_B: begin
           if (fire) begin
             step_reg <= step_reg + 1'b1;
+            back_step_reg <= back_step_reg - 1'b1;
             if (last_step) begin
               state_reg <= ST_IDLE;
               free_reg  <= !dead_reg;
@@ -518,6 +580,7 @@ module izs_ingest_spec #(
       last_beat_reg <= job_last_beat;
       sample_reg <= job_sample;
       start_reg <= job_start;
+      start_cfg_reg <= job_start_cfg;
       close_pass_reg <= job_close_pass;
       zdm_en_reg <= job_zdm_en;
       zdm_level_reg <= job_zdm_level;
@@ -651,6 +714,7 @@ module izs_ingest_spec #(
   assign info_beam = beam_reg;
   assign info_sample = sample_reg;
   assign info_start = start_reg;
+  assign info_start_cfg = start_cfg_reg;
   assign info_snr_thr = snr_thr_reg;
   assign info_pass_en = pass_en_reg;
   assign info_dec_sum = dec_sum_reg;

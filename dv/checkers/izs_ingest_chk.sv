@@ -15,6 +15,7 @@ module izs_ingest_chk #(
     input logic [79:0] ing_rows,
     input logic [ 7:0] ing_live,
     input logic [ 3:0] ing_start,
+    input logic [ 3:0] ing_start_cfg,
     input logic        ing_close,
     input logic [ 3:0] ing_close_pass,
     input logic [15:0] ing_snr_thr,
@@ -34,7 +35,7 @@ module izs_ingest_chk #(
   a_stable :
   assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_ready |=> ing_valid &&
       $stable(
-      {ing_beam, ing_sample, ing_beat, ing_last, ing_rows, ing_live, ing_start, ing_close,
+      {ing_beam, ing_sample, ing_beat, ing_last, ing_rows, ing_live, ing_start, ing_start_cfg, ing_close,
                ing_close_pass, ing_snr_thr, ing_pass_en, ing_dec_sum, ing_live_count}
   ));
 
@@ -42,6 +43,7 @@ module izs_ingest_chk #(
   logic [6:0] next_beat_reg;
   logic [5:0] beam_reg;
   logic [3:0] start_reg;
+  logic [3:0] start_cfg_reg;
   logic [10:0] count_reg;
   logic [MAX_BEAMS-1:0] closed_reg;
 
@@ -54,6 +56,7 @@ module izs_ingest_chk #(
         next_beat_reg <= ing_beat + 7'd1;
         beam_reg <= ing_beam;
         start_reg <= ing_start;
+        start_cfg_reg <= ing_start_cfg;
         count_reg <= ing_live_count;
       end
       if (cfg_run_req) begin
@@ -82,7 +85,11 @@ module izs_ingest_chk #(
       ing_rows == '0 && ing_live == '0);
   a_spectrum_constant :
   assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_close && ing_beat != 0
-      |-> ing_beam == beam_reg && ing_start == start_reg && ing_live_count == count_reg);
+      |-> ing_beam == beam_reg && ing_start == start_reg && ing_start_cfg == start_cfg_reg &&
+      ing_live_count == count_reg);
+  a_start_cfg_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_close |->
+      (ing_start_cfg & ~ing_start) == 4'h0);
   a_dead_rows_zero :
   assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_close |->
       (ing_rows[9:0] == 0 || ing_live[0]) && (ing_rows[79:70] == 0 || ing_live[7]));
@@ -112,6 +119,7 @@ bind izs_ingest izs_ingest_chk #(
     .ing_rows(ing_rows),
     .ing_live(ing_live),
     .ing_start(ing_start),
+    .ing_start_cfg(ing_start_cfg),
     .ing_close(ing_close),
     .ing_close_pass(ing_close_pass),
     .ing_snr_thr(ing_snr_thr),

@@ -38,6 +38,7 @@ module tb_ingest;
   wire [79:0] ing_rows;
   wire [7:0] ing_live;
   wire [3:0] ing_start;
+  wire [3:0] ing_start_cfg;
   wire ing_close;
   wire [3:0] ing_close_pass;
   wire [15:0] ing_snr_thr;
@@ -189,6 +190,7 @@ module tb_ingest;
       .ing_rows(ing_rows),
       .ing_live(ing_live),
       .ing_start(ing_start),
+      .ing_start_cfg(ing_start_cfg),
       .ing_close(ing_close),
       .ing_close_pass(ing_close_pass),
       .ing_snr_thr(ing_snr_thr),
@@ -212,6 +214,7 @@ module tb_ingest;
     int beam;
     longint sample;
     int start;
+    int start_cfg;
     int rows[ROWS];
     bit live[ROWS];
     int live_count;
@@ -238,6 +241,7 @@ module tb_ingest;
   int next_beam;
   longint frame;
   int start_bits[MAX_BEAMS];
+  int start_kind[MAX_BEAMS];  // passes with a pending start of type start
   int n_short, n_long, n_bad, n_missing, n_dropped;
 
   Expect exp_q[$];
@@ -249,6 +253,8 @@ module tb_ingest;
   int ready_pct = 100;
   int gap_pct = 0;
   int spectra_out = 0;
+  int cfg_starts_out = 0;  // spectra with a start of type configuration
+  int mixed_starts_out = 0;  // and of type start in another pass
   int closes_out = 0;
   string mode;
 
@@ -328,7 +334,9 @@ module tb_ingest;
     e.beam = beam;
     e.sample = frame;
     e.start = start_bits[beam];
+    e.start_cfg = start_bits[beam] & ~start_kind[beam];
     start_bits[beam] = 0;
+    start_kind[beam] = 0;
     e.snr = snr_act;
     e.pass_en = pass_act;
     e.dec = dec_act;
@@ -374,9 +382,13 @@ module tb_ingest;
     model_pending = 0;
     if (at_boundary) begin
       for (int b = 0; b < MAX_BEAMS; b++) begin
-        if (b >= beams_old && b < beams_act) start_bits[b] = 15;
+        if (b >= beams_old && b < beams_act) begin
+          start_bits[b] = 15;
+          start_kind[b] = 15;
+        end
         if (written_remap || written_ctrl || written_mask[b]) start_bits[b] = 15;
         start_bits[b] |= (pass_act & ~pass_old) | dec_change;
+        start_kind[b] |= pass_act & ~pass_old;
       end
       for (int b = 0; b < MAX_BEAMS; b++) begin
         if (b >= beams_act && b < beams_old) expect_close(b, 15);
@@ -510,7 +522,10 @@ module tb_ingest;
     open_frame = 0;
     next_beam = 0;
     frame = 0;
-    for (int b = 0; b < MAX_BEAMS; b++) start_bits[b] = 15;
+    for (int b = 0; b < MAX_BEAMS; b++) begin
+      start_bits[b] = 15;
+      start_kind[b] = 15;
+    end
   endtask
 
   task automatic wait_outputs();
@@ -677,10 +692,11 @@ module tb_ingest;
             closes_out++;
           end else begin
             if (ing_close || ing_beam != e.beam || ing_sample != e.sample ||
-                ing_start != e.start || ing_live_count != e.live_count ||
+                ing_start != e.start || ing_start_cfg != e.start_cfg ||
+                ing_live_count != e.live_count ||
                 ing_snr_thr != e.snr || ing_pass_en != e.pass_en || ing_dec_sum != e.dec) begin
               fail($sformatf(
-                   "spectrum fields: close %b beam %0d/%0d sample %0d/%0d start %h/%h live %0d/%0d",
+                   "spectrum fields: close %b beam %0d/%0d sample %0d/%0d start %h/%h cfg %h/%h live %0d/%0d",
                    ing_close,
                    ing_beam,
                    e.beam,
@@ -688,6 +704,8 @@ module tb_ingest;
                    e.sample,
                    ing_start,
                    e.start,
+                   ing_start_cfg,
+                   e.start_cfg,
                    ing_live_count,
                    e.live_count
                    ));
@@ -711,6 +729,8 @@ module tb_ingest;
             if (ing_beat == 127) begin
               void'(exp_q.pop_front());
               spectra_out++;
+              if (e.start_cfg != 0) cfg_starts_out++;
+              if (e.start_cfg != 0 && e.start != e.start_cfg) mixed_starts_out++;
             end
           end
         end
@@ -970,8 +990,11 @@ module tb_ingest;
       default: $fatal(1, "unknown MODE %s", mode);
     endcase
     if (spectra_out == 0) fail("no spectrum came out");
+    if (mode == "boundary" && cfg_starts_out == 0) fail("no start of type configuration");
+    if (mode == "boundary_add" && mixed_starts_out == 0) fail("no spectrum with both start types");
     if (errors == 0) begin
-      $display("TEST PASSED: %0d spectra, %0d closes, %0d cycles", spectra_out, closes_out, cycle);
+      $display("TEST PASSED: %0d spectra (%0d with configuration starts, %0d mixed), %0d closes, %0d cycles",
+               spectra_out, cfg_starts_out, mixed_starts_out, closes_out, cycle);
     end else begin
       $display("TEST FAILED: %0d errors", errors);
     end
