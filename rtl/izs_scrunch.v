@@ -17,6 +17,7 @@ module izs_scrunch #(
     input  wire [             79:0] ing_rows,
     input  wire [              7:0] ing_live,
     input  wire [              3:0] ing_start,
+    input  wire [              3:0] ing_start_cfg,
     input  wire                     ing_close,
     input  wire [              3:0] ing_close_pass,
     input  wire [   `IZS_SNR_W-1:0] ing_snr_thr,
@@ -36,6 +37,7 @@ module izs_scrunch #(
     output wire [           79:0] scr_rows,
     output wire [            7:0] scr_live,
     output wire                   scr_start,
+    output wire                   scr_start_cfg,
     output wire                   scr_close,
     output wire                   scr_close_any,
     output wire [ `IZS_SNR_W-1:0] scr_snr_thr,
@@ -48,7 +50,7 @@ module izs_scrunch #(
   localparam ACC_ADDR_W = BEAM_BITS + 7;
   localparam SAMPLE_W = `IZS_SAMPLE_W;
   localparam MARK_W = `IZS_BLK_W + `IZS_POS_W;
-  localparam OUT_W = `IZS_BEAM_W + 2 + MARK_W + 7 + 1 + 80 + 8 + 3 + `IZS_SNR_W + `IZS_LIVE_W;
+  localparam OUT_W = `IZS_BEAM_W + 2 + MARK_W + 7 + 1 + 80 + 8 + 4 + `IZS_SNR_W + `IZS_LIVE_W;
   localparam OUT_DEPTH = 8;
   localparam LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam [LEVEL_W-1:0] REPLAY_ROOM = OUT_DEPTH - 2;
@@ -68,7 +70,11 @@ module izs_scrunch #(
   // SPECTRUM REGISTERS
   reg [BEAM_BITS-1:0] beam_reg;
   reg [SAMPLE_W-1:0] sample_reg;
+  reg [13:0] bias1_reg;
+  reg [13:0] bias2_reg;
+  reg [13:0] bias3_reg;
   reg [3:0] start_in_reg;
+  reg [3:0] kind_in_reg;
   reg [3:0] pass_en_reg;
   reg [3:1] dec_sum_reg;
   reg [`IZS_SNR_W-1:0] snr_reg;
@@ -85,10 +91,17 @@ module izs_scrunch #(
   reg [3:0] sent_reg[0:MAX_BEAMS-1];  // a sample was sent since the last close
   reg [3:0] open_reg[0:MAX_BEAMS-1];  // the last sent sample did not end its block
 
+  // A kind bit marks a start of type start among the starts of the flag with the same name. Kinds
+  // merge by OR, because a start of type start wins over a configuration start on one sample.
+  reg [3:1] begins_kind_reg[0:MAX_BEAMS-1];
+  reg [3:1] mixed_kind_reg[0:MAX_BEAMS-1];
+  reg [3:0] carry_kind_reg[0:MAX_BEAMS-1];
+
   // PLAN
   reg [3:0] send_reg;
   reg [3:0] nodata_reg;
   reg [3:0] out_start_reg;
+  reg [3:0] out_start_cfg_reg;
   reg [3:1] store_reg;
   reg [3:1] combine_reg;
   reg [MARK_W-1:0] mark_reg[0:3];
@@ -112,13 +125,21 @@ module izs_scrunch #(
   // A mixed sample is sent without data and hands its data start on to the next sample.
   wire [3:0] carry_next = mixed_all | carry_now & ~(send_now & start_now);
 
+  // START KINDS
+  wire [3:1] begins_kind_now = first & kind_in_reg[3:1] | ~first & begins_kind_reg[beam_reg];
+  wire [3:1] mixed_kind_now = ~first & (mixed_kind_reg[beam_reg] | kind_in_reg[3:1]);
+  wire [3:0] carry_kind_now = carry_kind_reg[beam_reg];
+  wire [3:0] start_kind_now = ({begins_kind_now, kind_in_reg[0]} | carry_kind_now) & start_now;
+  wire [3:0] carry_kind_next = {mixed_kind_now, 1'b0} | carry_kind_now & ~(send_now & start_now);
+
   // Block mark of the completed sample: k + c = (n + 1023 phi + 1 - 2^p) >> p.
-  wire [13:0] bias1 = {3'd0, beam_reg[0], 10'd0} - {13'd0, beam_reg[0]} - 14'd1;
-  wire [13:0] bias2 = {2'd0, beam_reg[1:0], 10'd0} - {12'd0, beam_reg[1:0]} - 14'd3;
-  wire [13:0] bias3 = {1'd0, beam_reg[2:0], 10'd0} - {11'd0, beam_reg[2:0]} - 14'd7;
-  wire [SAMPLE_W-1:0] sum1 = sample_reg + {{(SAMPLE_W - 14) {bias1[13]}}, bias1};
-  wire [SAMPLE_W-1:0] sum2 = sample_reg + {{(SAMPLE_W - 14) {bias2[13]}}, bias2};
-  wire [SAMPLE_W-1:0] sum3 = sample_reg + {{(SAMPLE_W - 14) {bias3[13]}}, bias3};
+  // The offsets are taken from the beam at capture, so setup holds a single wide add.
+  wire [13:0] bias1_in = {3'd0, ing_beam[0], 10'd0} - {13'd0, ing_beam[0]} - 14'd1;
+  wire [13:0] bias2_in = {2'd0, ing_beam[1:0], 10'd0} - {12'd0, ing_beam[1:0]} - 14'd3;
+  wire [13:0] bias3_in = {1'd0, ing_beam[2:0], 10'd0} - {11'd0, ing_beam[2:0]} - 14'd7;
+  wire [SAMPLE_W-1:0] sum1 = sample_reg + {{(SAMPLE_W - 14) {bias1_reg[13]}}, bias1_reg};
+  wire [SAMPLE_W-1:0] sum2 = sample_reg + {{(SAMPLE_W - 14) {bias2_reg[13]}}, bias2_reg};
+  wire [SAMPLE_W-1:0] sum3 = sample_reg + {{(SAMPLE_W - 14) {bias3_reg[13]}}, bias3_reg};
   wire [MARK_W-1:0] mark0 = sample_reg[MARK_W-1:0];
   wire [MARK_W-1:0] mark1 = sum1[MARK_W:1];
   wire [MARK_W-1:0] mark2 = sum2[MARK_W+1:2];
@@ -419,7 +440,11 @@ module izs_scrunch #(
     if (state_reg == ST_IDLE && ing_valid) begin
       beam_reg       <= ing_beam[BEAM_BITS-1:0];
       sample_reg     <= ing_sample;
+      bias1_reg      <= bias1_in;
+      bias2_reg      <= bias2_in;
+      bias3_reg      <= bias3_in;
       start_in_reg   <= ing_start;
+      kind_in_reg    <= ing_start & ~ing_start_cfg;
       pass_en_reg    <= ing_pass_en;
       dec_sum_reg    <= ing_dec_sum;
       snr_reg        <= ing_snr_thr;
@@ -430,15 +455,16 @@ module izs_scrunch #(
 
   always @(posedge clk) begin
     if (state_reg == ST_SETUP) begin
-      send_reg      <= send_now;
-      nodata_reg    <= mixed_all;
-      out_start_reg <= start_now;
-      store_reg     <= store;
-      combine_reg   <= complete;
-      mark_reg[0]   <= mark0;
-      mark_reg[1]   <= mark1;
-      mark_reg[2]   <= mark2;
-      mark_reg[3]   <= mark3;
+      send_reg          <= send_now;
+      nodata_reg        <= mixed_all;
+      out_start_reg     <= start_now;
+      out_start_cfg_reg <= start_now & ~start_kind_now;
+      store_reg         <= store;
+      combine_reg       <= complete;
+      mark_reg[0]       <= mark0;
+      mark_reg[1]       <= mark1;
+      mark_reg[2]       <= mark2;
+      mark_reg[3]       <= mark3;
     end
   end
 
@@ -447,18 +473,24 @@ module izs_scrunch #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (bi = 0; bi < MAX_BEAMS; bi = bi + 1) begin
-        have_reg[bi]   <= 3'd0;
+        have_reg[bi] <= 3'd0;
         begins_reg[bi] <= 3'd0;
-        mixed_reg[bi]  <= 3'd0;
-        carry_reg[bi]  <= 4'd0;
-        sent_reg[bi]   <= 4'd0;
-        open_reg[bi]   <= 4'd0;
+        mixed_reg[bi] <= 3'd0;
+        carry_reg[bi] <= 4'd0;
+        begins_kind_reg[bi] <= 3'd0;
+        mixed_kind_reg[bi] <= 3'd0;
+        carry_kind_reg[bi] <= 4'd0;
+        sent_reg[bi] <= 4'd0;
+        open_reg[bi] <= 4'd0;
       end
     end else if (state_reg == ST_SETUP) begin
       have_reg[beam_reg] <= have_now;
       begins_reg[beam_reg] <= begins_now;
       mixed_reg[beam_reg] <= mixed_now;
       carry_reg[beam_reg] <= carry_next;
+      begins_kind_reg[beam_reg] <= begins_kind_now;
+      mixed_kind_reg[beam_reg] <= mixed_kind_now;
+      carry_kind_reg[beam_reg] <= carry_kind_next;
       sent_reg[beam_reg] <= sent_reg[beam_reg] | send_now;
       open_reg[beam_reg] <= open_reg[beam_reg] & ~send_now |
           send_now & {mark3[9:0] != 10'h3FF, mark2[9:0] != 10'h3FF, mark1[9:0] != 10'h3FF,
@@ -469,6 +501,7 @@ module izs_scrunch #(
       have_reg[beam_reg]  <= have_reg[beam_reg] & ~{close_pass_reg[3],
                                                      &close_pass_reg[3:2], &close_pass_reg[3:1]};
       carry_reg[beam_reg] <= carry_reg[beam_reg] | close_pass_reg;
+      carry_kind_reg[beam_reg] <= carry_kind_reg[beam_reg] | close_pass_reg;
       sent_reg[beam_reg] <= sent_reg[beam_reg] & ~close_pass_reg;
       open_reg[beam_reg] <= open_reg[beam_reg] & ~close_pass_reg;
     end
@@ -491,6 +524,7 @@ module izs_scrunch #(
         80'd0,
         8'd0,
         1'b0,
+        1'b0,
         1'b1,
         open_reg[beam_reg][close_pass],
         snr_reg,
@@ -506,6 +540,7 @@ module izs_scrunch #(
         nodata_reg[replay_pass_reg] ? 80'd0 : ready_rdata[replay_pass_reg],
         live_rdata,
         out_start_reg[replay_pass_reg],
+        out_start_cfg_reg[replay_pass_reg],
         1'b0,
         1'b0,
         snr_reg,
@@ -521,6 +556,7 @@ module izs_scrunch #(
         ing_rows,
         ing_live,
         out_start_reg[0],
+        out_start_cfg_reg[0],
         1'b0,
         1'b0,
         snr_reg,
@@ -545,7 +581,7 @@ module izs_scrunch #(
   );
 
   assign {scr_beam, scr_pass, scr_blk, scr_pos, scr_beat, scr_last, scr_rows, scr_live, scr_start,
-          scr_close, scr_close_any, scr_snr_thr, scr_live_count} = out_m_data;
+          scr_start_cfg, scr_close, scr_close_any, scr_snr_thr, scr_live_count} = out_m_data;
 
   wire unused_inputs = &{1'b0, ing_last, ing_beam};
 

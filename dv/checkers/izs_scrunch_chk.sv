@@ -12,6 +12,7 @@ module izs_scrunch_chk (
     input logic [79:0] ing_rows,
     input logic [ 7:0] ing_live,
     input logic [ 3:0] ing_start,
+    input logic [ 3:0] ing_start_cfg,
     input logic        ing_close,
     input logic [ 3:0] ing_close_pass,
     input logic [15:0] ing_snr_thr,
@@ -29,6 +30,7 @@ module izs_scrunch_chk (
     input logic [79:0] scr_rows,
     input logic [ 7:0] scr_live,
     input logic        scr_start,
+    input logic        scr_start_cfg,
     input logic        scr_close,
     input logic        scr_close_any,
     input logic [15:0] scr_snr_thr,
@@ -42,7 +44,8 @@ module izs_scrunch_chk (
   assert_input_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_valid && !ing_ready |=> ing_valid && $stable(
-      {ing_beam, ing_sample, ing_beat, ing_last, ing_rows, ing_live, ing_start, ing_close,
+      {ing_beam, ing_sample, ing_beat, ing_last, ing_rows, ing_live, ing_start, ing_start_cfg,
+       ing_close,
        ing_close_pass, ing_snr_thr, ing_pass_en, ing_dec_sum, ing_live_count}
   ))
   else $error("%m: row beat changed while stalled");
@@ -51,9 +54,13 @@ module izs_scrunch_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       scr_valid && !scr_ready |=> scr_valid && $stable(
       {scr_beam, scr_pass, scr_blk, scr_pos, scr_beat, scr_last, scr_rows, scr_live, scr_start,
-       scr_close, scr_close_any, scr_snr_thr, scr_live_count}
+       scr_start_cfg, scr_close, scr_close_any, scr_snr_thr, scr_live_count}
   ))
   else $error("%m: output beat changed while stalled");
+
+  assert_start_cfg_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) scr_valid && scr_start_cfg |-> scr_start)
+  else $error("%m: start type without a data start");
 
   // DEAD ROWS
   function automatic logic dead_zero(logic [79:0] rows, logic [7:0] live);
@@ -130,6 +137,7 @@ bind izs_scrunch izs_scrunch_chk u_izs_scrunch_chk (
     .ing_rows(ing_rows),
     .ing_live(ing_live),
     .ing_start(ing_start),
+    .ing_start_cfg(ing_start_cfg),
     .ing_close(ing_close),
     .ing_close_pass(ing_close_pass),
     .ing_snr_thr(ing_snr_thr),
@@ -147,6 +155,7 @@ bind izs_scrunch izs_scrunch_chk u_izs_scrunch_chk (
     .scr_rows(scr_rows),
     .scr_live(scr_live),
     .scr_start(scr_start),
+    .scr_start_cfg(scr_start_cfg),
     .scr_close(scr_close),
     .scr_close_any(scr_close_any),
     .scr_snr_thr(scr_snr_thr),

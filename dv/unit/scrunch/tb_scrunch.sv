@@ -20,6 +20,7 @@ module tb_scrunch;
     logic [79:0] rows;
     logic [7:0]  live;
     logic        start;
+    logic        start_cfg;
     logic        close;
     logic        close_any;
     logic [15:0] snr;
@@ -36,6 +37,7 @@ module tb_scrunch;
   logic [79:0] ing_rows;
   logic [7:0] ing_live;
   logic [3:0] ing_start;
+  logic [3:0] ing_start_cfg;
   logic ing_close;
   logic [3:0] ing_close_pass;
   logic [15:0] ing_snr_thr;
@@ -60,6 +62,7 @@ module tb_scrunch;
       .ing_rows(ing_rows),
       .ing_live(ing_live),
       .ing_start(ing_start),
+      .ing_start_cfg(ing_start_cfg),
       .ing_close(ing_close),
       .ing_close_pass(ing_close_pass),
       .ing_snr_thr(ing_snr_thr),
@@ -77,6 +80,7 @@ module tb_scrunch;
       .scr_rows(out_beat.rows),
       .scr_live(out_beat.live),
       .scr_start(out_beat.start),
+      .scr_start_cfg(out_beat.start_cfg),
       .scr_close(out_beat.close),
       .scr_close_any(out_beat.close_any),
       .scr_snr_thr(out_beat.snr),
@@ -88,6 +92,7 @@ module tb_scrunch;
   int item_beam[MAX_ITEMS];
   longint item_sample[MAX_ITEMS];
   bit [3:0] item_start[MAX_ITEMS];
+  bit [3:0] item_start_cfg[MAX_ITEMS];
   bit [3:0] item_close_pass[MAX_ITEMS];
   bit [3:0] item_pass_en[MAX_ITEMS];
   bit [3:1] item_dec_sum[MAX_ITEMS];
@@ -101,6 +106,7 @@ module tb_scrunch;
   int native_item[MAX_BEAMS][8];  // item of native n, by n mod 8
   int since_clear[MAX_BEAMS][4];
   bit pending[MAX_BEAMS][4];
+  bit pending_cfg[MAX_BEAMS][4];  // every start merged into the pending one is a configuration start
   bit sent[MAX_BEAMS][4];
   longint last_mark[MAX_BEAMS][4];
   bit live_pattern[MAX_BEAMS][1024];
@@ -110,6 +116,8 @@ module tb_scrunch;
   int errors;
   int sent_spectra[4];
   int nodata_spectra;
+  int cfg_start_spectra;
+  int handed_cfg_spectra;
 
   // Pass-p sample whose first native is f, built pairwise as the numeric rule reads.
   function automatic bit [9:0] pass_row(int beam, int p, longint f, int row);
@@ -124,7 +132,8 @@ module tb_scrunch;
     end
   endfunction
 
-  task automatic emit_spectrum(int item, int p, longint k, bit start, bit nodata, longint f);
+  task automatic emit_spectrum(int item, int p, longint k, bit start, bit start_cfg, bit nodata,
+                               longint f);
     int beam = item_beam[item];
     int phi = beam % (1 << p);
     longint kc = k + (longint'(phi) << (10 - p));
@@ -141,6 +150,7 @@ module tb_scrunch;
         e.live[i] = item_live[item][8*b+i];
       end
       e.start = start;
+      e.start_cfg = start_cfg;
       e.close = 1'b0;
       e.close_any = 1'b0;
       e.snr = 16'(item_snr[item]);
@@ -167,15 +177,31 @@ module tb_scrunch;
         longint k = (f - phi) / size;
         bit exists = since_clear[beam][p] >= size;
         bit mixed = 1'b0;
+        bit mixed_cfg = 1'b1;
         bit start;
+        bit start_cfg;
+        bit handed;
+        int first_item = native_item[beam][f%8];
         for (int i = 1; i < size; i++) begin
-          if (item_start[native_item[beam][(f+i)%8]][p]) mixed = 1'b1;
+          int later = native_item[beam][(f+i)%8];
+          if (item_start[later][p]) begin
+            mixed = 1'b1;
+            if (!item_start_cfg[later][p]) mixed_cfg = 1'b0;
+          end
         end
-        if (mixed) pending[beam][p] = 1'b1;
-        start = !mixed && (item_start[native_item[beam][f%8]][p] || pending[beam][p]);
+        handed = pending[beam][p];
+        start = !mixed && (item_start[first_item][p] || pending[beam][p]);
+        start_cfg = start && (!item_start[first_item][p] || item_start_cfg[first_item][p]) &&
+            (!pending[beam][p] || pending_cfg[beam][p]);
+        if (mixed) begin
+          pending_cfg[beam][p] = mixed_cfg && (!pending[beam][p] || pending_cfg[beam][p]);
+          pending[beam][p] = 1'b1;
+        end
         if (exists && item_pass_en[item][p]) begin
-          emit_spectrum(item, p, k, start, mixed, f);
+          emit_spectrum(item, p, k, start, start_cfg, mixed, f);
           if (start) pending[beam][p] = 1'b0;
+          if (start_cfg) cfg_start_spectra++;
+          if (start_cfg && handed) handed_cfg_spectra++;
         end
       end
     end
@@ -204,6 +230,7 @@ module tb_scrunch;
       if (item_close_pass[item][p]) begin
         sent[beam][p] = 1'b0;
         pending[beam][p] = 1'b1;
+        pending_cfg[beam][p] = 1'b0;
       end
       if (item_close_pass[item] >> p == 4'hF >> p) since_clear[beam][p] = 0;
     end
@@ -218,7 +245,7 @@ module tb_scrunch;
     for (int r = 0; r < 1024; r++) live_pattern[beam][r] = $urandom_range(0, 99) < 85;
   endtask
 
-  task automatic add_spectrum(int beam, longint n, bit [3:0] start);
+  task automatic add_spectrum(int beam, longint n, bit [3:0] start, bit [3:0] start_cfg);
     int item = n_items;
     int live_rows = 0;
     int hot = $urandom_range(0, 3) == 0;
@@ -227,6 +254,7 @@ module tb_scrunch;
     item_beam[item] = beam;
     item_sample[item] = n;
     item_start[item] = start;
+    item_start_cfg[item] = start_cfg;
     item_close_pass[item] = 4'd0;
     item_pass_en[item] = beam_pass_en[beam];
     item_dec_sum[item] = beam_dec_sum[beam];
@@ -250,6 +278,7 @@ module tb_scrunch;
     item_beam[item] = beam;
     item_sample[item] = $urandom;
     item_start[item] = 4'd0;
+    item_start_cfg[item] = 4'd0;
     item_close_pass[item] = passes;
     item_pass_en[item] = beam_pass_en[beam];
     item_dec_sum[item] = beam_dec_sum[beam];
@@ -267,9 +296,11 @@ module tb_scrunch;
   // pass changes, then STOP.
   task automatic add_run(longint first, int frames, int beams);
     bit [3:0] start[MAX_BEAMS];
+    bit [3:0] kind[MAX_BEAMS];  // passes whose pending start is of type start
     for (int b = 0; b < beams; b++) begin
       beam_active[b] = 1'b1;
       start[b] = 4'hF;
+      kind[b] = 4'hF;
       new_live_pattern(b);
     end
     for (int f = 0; f < frames; f++) begin
@@ -279,6 +310,7 @@ module tb_scrunch;
           if (event_kind < 30) begin
             beam_active[b] = 1'b1;
             start[b] = 4'hF;
+            kind[b] = 4'hF;
             new_live_pattern(b);
           end
         end else if (event_kind < 2) begin
@@ -293,12 +325,18 @@ module tb_scrunch;
           start[b] = start[b] | (4'hF << q);
         end else if (event_kind < 12 || beam_pass_en[b] != 4'hF && event_kind < 60) begin
           int q = $urandom_range(0, 3);
-          if (beam_pass_en[b][q]) add_close(b, 4'b0001 << q);
+          if (beam_pass_en[b][q]) begin
+            add_close(b, 4'b0001 << q);
+          end else begin
+            start[b][q] = 1'b1;
+            kind[b][q]  = 1'b1;
+          end
           beam_pass_en[b][q] = !beam_pass_en[b][q];
         end
         if (beam_active[b]) begin
-          add_spectrum(b, first + f, start[b]);
+          add_spectrum(b, first + f, start[b], start[b] & ~kind[b]);
           start[b] = 4'd0;
+          kind[b]  = 4'd0;
         end
       end
     end
@@ -329,6 +367,7 @@ module tb_scrunch;
       ing_beat <= 7'(b);
       ing_last <= (b == beats - 1);
       ing_start <= item_start[item];
+      ing_start_cfg <= item_start_cfg[item];
       ing_close <= item_close[item];
       ing_close_pass <= item_close_pass[item];
       ing_snr_thr <= 16'(item_snr[item]);
@@ -368,11 +407,12 @@ module tb_scrunch;
         if (out_beat !== expected_beat) begin
           if (errors < 20) begin
             $error(
-                "beat %0d: got beam %0d pass %0d blk %0d pos %0d beat %0d start %0b close %0b/%0b, want beam %0d pass %0d blk %0d pos %0d beat %0d start %0b close %0b/%0b%s",
+                "beat %0d: got beam %0d pass %0d blk %0d pos %0d beat %0d start %0b/%0b close %0b/%0b, want beam %0d pass %0d blk %0d pos %0d beat %0d start %0b/%0b close %0b/%0b%s",
                 out_count, out_beat.beam, out_beat.pass, out_beat.blk, out_beat.pos, out_beat.beat,
-                out_beat.start, out_beat.close, out_beat.close_any, expected_beat.beam,
-                expected_beat.pass, expected_beat.blk, expected_beat.pos, expected_beat.beat,
-                expected_beat.start, expected_beat.close, expected_beat.close_any,
+                out_beat.start, out_beat.start_cfg, out_beat.close, out_beat.close_any,
+                expected_beat.beam, expected_beat.pass, expected_beat.blk, expected_beat.pos,
+                expected_beat.beat, expected_beat.start, expected_beat.start_cfg,
+                expected_beat.close, expected_beat.close_any,
                 out_beat.rows != expected_beat.rows ? " (rows differ)" : "");
           end
           errors++;
@@ -398,6 +438,8 @@ module tb_scrunch;
     n_items = 0;
     out_count = 0;
     nodata_spectra = 0;
+    cfg_start_spectra = 0;
+    handed_cfg_spectra = 0;
     for (int p = 0; p < 4; p++) sent_spectra[p] = 0;
     ing_valid = 1'b0;
     scr_ready = 1'b0;
@@ -469,9 +511,13 @@ module tb_scrunch;
       errors++;
     end
     $display(
-        "items %0d, spectra per pass %0d %0d %0d %0d, no-data %0d, beats %0d, %0d lost to the reset, errors %0d",
+        "items %0d, spectra per pass %0d %0d %0d %0d, no-data %0d, configuration starts %0d (%0d handed on), beats %0d, %0d lost to the reset, errors %0d",
         n_items, sent_spectra[0], sent_spectra[1], sent_spectra[2], sent_spectra[3],
-        nodata_spectra, out_count, lost_beats, errors);
+        nodata_spectra, cfg_start_spectra, handed_cfg_spectra, out_count, lost_beats, errors);
+    if (cfg_start_spectra == 0 || handed_cfg_spectra == 0) begin
+      $error("no configuration start, or none handed on from a mixed sample");
+      errors++;
+    end
     $display("cycles per input spectrum before the reset: %0.1f",
              real'(first_segment_cycles) / real'(spectra_in));
     if (errors == 0) $display("TEST PASSED");
