@@ -19,6 +19,7 @@ module izs_tree1 #(
     input  wire [           79:0] scr_rows,
     input  wire [            7:0] scr_live,
     input  wire                   scr_start,
+    input  wire                   scr_start_cfg,
     input  wire                   scr_close,
     input  wire                   scr_close_any,
     input  wire [ `IZS_SNR_W-1:0] scr_snr_thr,
@@ -36,6 +37,7 @@ module izs_tree1 #(
     output wire [          255:0] t1_data,
     output wire                   t1_last,
     output wire                   t1_start,
+    output wire                   t1_start_cfg,
     output wire                   t1_close,
     output wire                   t1_close_any,
     output wire [ `IZS_SNR_W-1:0] t1_snr_thr,
@@ -176,7 +178,7 @@ module izs_tree1 #(
   endgenerate
 
   // DESCRIPTORS
-  localparam DESC_W = 2 + `IZS_BEAM_W + 2 + `IZS_BLK_W + `IZS_POS_W + 1 + `IZS_SNR_W + `IZS_LIVE_W;
+  localparam DESC_W = 2 + `IZS_BEAM_W + 2 + `IZS_BLK_W + `IZS_POS_W + 2 + `IZS_SNR_W + `IZS_LIVE_W;
 
   wire desc_s_valid;
   wire desc_s_ready;
@@ -228,6 +230,7 @@ module izs_tree1 #(
     scr_blk,
     scr_pos,
     scr_start,
+    scr_start_cfg,
     scr_snr_thr,
     scr_live_count
   };
@@ -634,7 +637,7 @@ module izs_tree1 #(
   );
 
   // OUTPUT BEATS
-  localparam OUT_PAYLOAD_W = `IZS_BEAM_W + 2 + `IZS_BLK_W + `IZS_POS_W + 5 + 1 + 256 + 4 +
+  localparam OUT_PAYLOAD_W = `IZS_BEAM_W + 2 + `IZS_BLK_W + `IZS_POS_W + 5 + 1 + 256 + 5 +
       `IZS_SNR_W + `IZS_LIVE_W;
 
   reg odd_beat_reg;
@@ -644,8 +647,9 @@ module izs_tree1 #(
   wire [`IZS_BEAM_W-1:0] head_beam = desc_m_data[DESC_W-3-:`IZS_BEAM_W];
   wire [1:0] head_pass = desc_m_data[DESC_W-3-`IZS_BEAM_W-:2];
   wire [`IZS_BLK_W-1:0] head_blk = desc_m_data[DESC_W-5-`IZS_BEAM_W-:`IZS_BLK_W];
-  wire [`IZS_POS_W-1:0] head_pos = desc_m_data[`IZS_POS_W+1+`IZS_SNR_W+`IZS_LIVE_W-1-:`IZS_POS_W];
-  wire head_start = desc_m_data[`IZS_SNR_W+`IZS_LIVE_W];
+  wire [`IZS_POS_W-1:0] head_pos = desc_m_data[`IZS_POS_W+2+`IZS_SNR_W+`IZS_LIVE_W-1-:`IZS_POS_W];
+  wire head_start = desc_m_data[`IZS_SNR_W+`IZS_LIVE_W+1];
+  wire head_start_cfg = desc_m_data[`IZS_SNR_W+`IZS_LIVE_W];
   wire [`IZS_SNR_W-1:0] head_snr = desc_m_data[`IZS_SNR_W+`IZS_LIVE_W-1-:`IZS_SNR_W];
   wire [`IZS_LIVE_W-1:0] head_live = desc_m_data[`IZS_LIVE_W-1:0];
 
@@ -688,6 +692,7 @@ module izs_tree1 #(
     head_close ? 256'd0 : beat_data,
     fmt_last,
     head_start,
+    head_start_cfg,
     head_close,
     head_close_any,
     head_snr,
@@ -709,7 +714,7 @@ module izs_tree1 #(
   );
 
   assign {t1_beam, t1_pass, t1_blk, t1_pos, t1_trial, t1_half, t1_data, t1_last, t1_start,
-          t1_close, t1_close_any, t1_snr_thr, t1_live_count} = out_data;
+          t1_start_cfg, t1_close, t1_close_any, t1_snr_thr, t1_live_count} = out_data;
 
   assign busy_tree1 = i_valid_reg;
 

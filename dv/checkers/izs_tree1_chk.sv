@@ -14,6 +14,7 @@ module izs_tree1_chk (
     input logic [ 79:0] scr_rows,
     input logic [  7:0] scr_live,
     input logic         scr_start,
+    input logic         scr_start_cfg,
     input logic         scr_close,
     input logic         scr_close_any,
     input logic [ 15:0] scr_snr_thr,
@@ -29,6 +30,7 @@ module izs_tree1_chk (
     input logic [255:0] t1_data,
     input logic         t1_last,
     input logic         t1_start,
+    input logic         t1_start_cfg,
     input logic         t1_close,
     input logic         t1_close_any,
     input logic [ 15:0] t1_snr_thr,
@@ -47,15 +49,15 @@ module izs_tree1_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       scr_valid && !scr_ready |=> scr_valid && $stable(
       {scr_beam, scr_pass, scr_blk, scr_pos, scr_beat, scr_last, scr_rows, scr_live, scr_start,
-       scr_close, scr_close_any, scr_snr_thr, scr_live_count}
+       scr_start_cfg, scr_close, scr_close_any, scr_snr_thr, scr_live_count}
   ))
   else $error("%m: row beat changed while stalled");
 
   assert_output_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       t1_valid && !t1_ready |=> t1_valid && $stable(
-      {t1_beam, t1_pass, t1_blk, t1_pos, t1_trial, t1_half, t1_data, t1_last, t1_start, t1_close,
-       t1_close_any, t1_snr_thr, t1_live_count}
+      {t1_beam, t1_pass, t1_blk, t1_pos, t1_trial, t1_half, t1_data, t1_last, t1_start, t1_start_cfg,
+       t1_close, t1_close_any, t1_snr_thr, t1_live_count}
   ))
   else $error("%m: output beat changed while stalled");
 
@@ -223,6 +225,7 @@ bind izs_tree1 izs_tree1_chk u_izs_tree1_chk (
     .scr_rows(scr_rows),
     .scr_live(scr_live),
     .scr_start(scr_start),
+    .scr_start_cfg(scr_start_cfg),
     .scr_close(scr_close),
     .scr_close_any(scr_close_any),
     .scr_snr_thr(scr_snr_thr),
@@ -238,6 +241,7 @@ bind izs_tree1 izs_tree1_chk u_izs_tree1_chk (
     .t1_data(t1_data),
     .t1_last(t1_last),
     .t1_start(t1_start),
+    .t1_start_cfg(t1_start_cfg),
     .t1_close(t1_close),
     .t1_close_any(t1_close_any),
     .t1_snr_thr(t1_snr_thr),

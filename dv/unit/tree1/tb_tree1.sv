@@ -25,6 +25,7 @@ module tb_tree1;
   logic [79:0] scr_rows;
   logic [7:0] scr_live;
   logic scr_start;
+  logic scr_start_cfg;
   logic scr_close;
   logic scr_close_any;
   logic [15:0] scr_snr_thr;
@@ -40,6 +41,7 @@ module tb_tree1;
   logic [255:0] t1_data;
   logic t1_last;
   logic t1_start;
+  logic t1_start_cfg;
   logic t1_close;
   logic t1_close_any;
   logic [15:0] t1_snr_thr;
@@ -62,6 +64,7 @@ module tb_tree1;
       .scr_rows(scr_rows),
       .scr_live(scr_live),
       .scr_start(scr_start),
+      .scr_start_cfg(scr_start_cfg),
       .scr_close(scr_close),
       .scr_close_any(scr_close_any),
       .scr_snr_thr(scr_snr_thr),
@@ -77,6 +80,7 @@ module tb_tree1;
       .t1_data(t1_data),
       .t1_last(t1_last),
       .t1_start(t1_start),
+      .t1_start_cfg(t1_start_cfg),
       .t1_close(t1_close),
       .t1_close_any(t1_close_any),
       .t1_snr_thr(t1_snr_thr),
@@ -92,6 +96,7 @@ module tb_tree1;
   int unsigned item_blk[MAX_ITEMS];
   int item_pos[MAX_ITEMS];
   bit item_start[MAX_ITEMS];
+  bit item_start_cfg[MAX_ITEMS];
   int item_snr[MAX_ITEMS];
   int item_live_count[MAX_ITEMS];
   bit [9:0] item_rows[MAX_ITEMS][1024];
@@ -160,6 +165,7 @@ module tb_tree1;
     item_blk[item] = next_blk[bp];
     item_pos[item] = next_pos[bp];
     item_start[item] = start;
+    item_start_cfg[item] = start && $urandom_range(0, 1);
     item_snr[item] = $urandom_range(0, 65535);
     for (int r = 0; r < 1024; r++) begin
       bit live = ($urandom_range(0, 99) < 92);
@@ -192,6 +198,7 @@ module tb_tree1;
     item_blk[item] = next_blk[bp];
     item_pos[item] = next_pos[bp];
     item_start[item] = 1'b0;
+    item_start_cfg[item] = 1'b0;
     item_snr[item] = $urandom_range(0, 65535);
     item_live_count[item] = $urandom_range(0, 1024);
     age_next[bp] = 0;
@@ -229,6 +236,7 @@ module tb_tree1;
       scr_beat <= 7'(b);
       scr_last <= (b == beats - 1);
       scr_start <= item_start[item];
+      scr_start_cfg <= item_start_cfg[item];
       scr_snr_thr <= 16'(item_snr[item]);
       scr_live_count <= 11'(item_live_count[item]);
       for (int i = 0; i < 8; i++) begin
@@ -269,9 +277,10 @@ module tb_tree1;
     if (t1_beam != 6'(item_beam[item]) || t1_pass != 2'(item_pass[item]) ||
         t1_blk != item_blk[item] || t1_pos != 10'(item_pos[item]) ||
         t1_close != is_close[item] || t1_start != item_start[item] ||
+        t1_start_cfg != item_start_cfg[item] ||
         t1_snr_thr != 16'(item_snr[item]) || t1_live_count != 11'(item_live_count[item])) begin
-      $error("item %0d: header mismatch beam %0d pass %0d blk %0d pos %0d close %0b start %0b",
-             item, t1_beam, t1_pass, t1_blk, t1_pos, t1_close, t1_start);
+      $error("item %0d: header mismatch beam %0d pass %0d blk %0d pos %0d close %0b start %0b/%0b",
+             item, t1_beam, t1_pass, t1_blk, t1_pos, t1_close, t1_start, t1_start_cfg);
       errors++;
     end
     if (is_close[item]) begin
