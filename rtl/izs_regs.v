@@ -250,14 +250,17 @@ module izs_regs #(
   end
 
   wire write_ok = wr && !access_error;
+
+  // Registers that never refuse a write skip the full check, which is the slowest bus path.
+  wire plain_write = access && s_apb_pwrite && in_regs;
   wire cmd_commit = write_ok && is_cmd && s_apb_pwdata == `IZS_CMD_COMMIT;
   wire cmd_run = write_ok && is_cmd && s_apb_pwdata == `IZS_CMD_RUN;
   wire cmd_stop = write_ok && is_cmd && s_apb_pwdata == `IZS_CMD_STOP;
-  wire wr_ctrl = write_ok && in_regs && reg_word == 6'h01;
+  wire wr_ctrl = plain_write && !pending_reg && reg_word == 6'h01;
   wire wr_beams = write_ok && in_regs && reg_word == 6'h02;
-  wire wr_pass_en = write_ok && in_regs && reg_word == 6'h03;
-  wire wr_snr_thr = write_ok && in_regs && reg_word == 6'h04;
-  wire wr_irq_status = write_ok && in_regs && reg_word == 6'h0A;
+  wire wr_pass_en = plain_write && !pending_reg && reg_word == 6'h03;
+  wire wr_snr_thr = plain_write && !pending_reg && reg_word == 6'h04;
+  wire wr_irq_status = plain_write && reg_word == 6'h0A;
   wire activate = pending_reg && (ing_boundary || !running_reg);
 
   // APB RESPONSE
@@ -315,13 +318,13 @@ module izs_regs #(
       if (wr_snr_thr) begin
         sh_snr_thr_reg <= s_apb_pwdata[`IZS_SNR_W-1:0];
       end
-      if (write_ok && in_regs && reg_word == 6'h05) begin
+      if (plain_write && reg_word == 6'h05) begin
         mem_base_lo_reg <= s_apb_pwdata[31:12];
       end
-      if (write_ok && in_regs && reg_word == 6'h06) begin
+      if (plain_write && reg_word == 6'h06) begin
         mem_base_hi_reg <= s_apb_pwdata[7:0];
       end
-      if (write_ok && in_regs && reg_word == 6'h0B) begin
+      if (plain_write && reg_word == 6'h0B) begin
         irq_enable_reg <= s_apb_pwdata[`IZS_IRQ_BITS-1:0];
       end
     end
@@ -457,7 +460,7 @@ module izs_regs #(
   genvar counter;
   generate
     for (counter = 0; counter < `IZS_COUNTERS; counter = counter + 1) begin : g_count
-      wire clear = write_ok && is_cnt && cnt_index == counter;
+      wire clear = plain_write && is_cnt && cnt_index == counter;
       always @(posedge clk) begin
         if (!rst_n) begin
           count_reg[counter] <= {CNT_W{1'b0}};
