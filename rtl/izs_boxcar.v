@@ -50,6 +50,7 @@ module izs_boxcar #(
     input  wire [                2:0] dt_cw_lane,
     input  wire [                1:0] dt_cw_beat,
     input  wire [`IZS_AXI_DATA_W-1:0] dt_cw_data,
+    input  wire                       dt_cw_drop,
 
     // CARRY WRITE
     output wire                       cw_valid,
@@ -454,6 +455,7 @@ module izs_boxcar #(
 
   // CARRY STORE
   // Detrend state goes out as beats 0 to 3 of each record, the ring state follows as 4 to 7.
+  // A round of a killed job is taken from detrend and not written.
   reg [2:0] own_beat_reg;  // 0 while forwarding, 4..7 while sending own beats
   wire ring_settled = !in_live_reg && !ctl_live_reg[0];
   wire store_state = state_reg == ST_STORE && ring_settled;
@@ -461,8 +463,8 @@ module izs_boxcar #(
   reg [2:0] store_lane_reg;
   reg [`IZS_ADDR_W-1:0] store_addr_reg;
 
-  assign dt_cw_ready = store_state && !sending_own && cw_ready;
-  assign cw_valid = store_state && (sending_own || dt_cw_valid);
+  assign dt_cw_ready = store_state && !sending_own && (cw_ready || dt_cw_drop);
+  assign cw_valid = store_state && !dt_cw_drop && (sending_own || dt_cw_valid);
   assign cw_addr = sending_own ? store_addr_reg : dt_cw_addr;
   assign cw_beat = sending_own ? own_beat_reg : {1'b0, dt_cw_beat};
   assign cw_data = sending_own ?
@@ -470,7 +472,9 @@ module izs_boxcar #(
   assign cw_last = sending_own && own_beat_reg == 3'd7;
 
   wire cw_take = cw_valid && cw_ready;
-  wire store_done = cw_take && cw_last && store_lane_reg == 3'd7;
+  wire drop_done = store_state && dt_cw_drop && dt_cw_valid && dt_cw_lane == 3'd7 &&
+      dt_cw_beat == 2'd3;
+  wire store_done = (cw_take && cw_last && store_lane_reg == 3'd7) || drop_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -24,6 +24,11 @@ module izs_detrend #(
     input  wire [`IZS_TPOS_W-1:0] jd_vend,
     input  wire [            4:0] jd_first_tile,
 
+    // KILLS
+    input wire                  kill_valid,
+    input wire [`IZS_TAG_W-1:0] kill_tag,
+    input wire [           5:0] kill_tiles,
+
     // CARRY RECORDS IN
     input  wire                       cr_valid,
     output wire                       cr_ready,
@@ -91,6 +96,7 @@ module izs_detrend #(
     output wire [                2:0] dt_cw_lane,
     output wire [                1:0] dt_cw_beat,
     output wire [`IZS_AXI_DATA_W-1:0] dt_cw_data,
+    output wire                       dt_cw_drop,
 
     output wire busy_back
 );
@@ -128,16 +134,17 @@ module izs_detrend #(
   reg  [`IZS_TPOS_W-1:0] job_vend_reg;
   reg  [`IZS_ADDR_W-1:0] job_base_reg;
   reg                    job_first_reg;
+  reg  [            5:0] job_tiles_reg;  // tiles taken so far
+  reg                    round_job_end_reg;
+  wire                   job_killed;
+  wire                   job_kill_done;
+  wire                   store_done;
 
-  wire                   head_first = l2_valid && l2_first;
-  wire                   head_same_job = job_active_reg && l2_tag == job_tag_reg;
-  wire                   jd_match = jd_tag == l2_tag;
-  wire                   idle_new_job = state_reg == ST_IDLE && head_first && !head_same_job;
-  wire                   jd_take = idle_new_job && jd_valid && jd_match && dt_jd_ready;
-  wire                   jd_drop = idle_new_job && jd_valid && !jd_match;
+  // Every descriptor passes on to the candidate unit; only a job with live rows waits for tiles.
+  assign dt_jd_valid = jd_valid && !job_active_reg && state_reg == ST_IDLE;
+  wire jd_take = dt_jd_valid && dt_jd_ready;
 
-  assign jd_ready = jd_take || jd_drop;
-  assign dt_jd_valid = idle_new_job && jd_valid && jd_match;
+  assign jd_ready = jd_take;
   assign dt_jd_tag = jd_tag;
   assign dt_jd_beam = jd_beam;
   assign dt_jd_pass = jd_pass;
@@ -148,18 +155,32 @@ module izs_detrend #(
 
   wire unused_jd = ^{jd_first_tile};
 
+  wire head_first = l2_valid && l2_first;
+  wire head_same_job = job_active_reg && l2_tag == job_tag_reg;
+  wire tile_end = l2_valid && l2_ready && l2_last && l2_round == 2'd3;
+
   wire [`IZS_ADDR_W-1:0] jd_region = CARRY_OFFSET | {{(`IZS_ADDR_W - 26) {1'b0}}, jd_beam, jd_pass, 18'd0};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       job_active_reg <= 1'b0;
       job_first_reg  <= 1'b0;
+      job_tiles_reg  <= 6'd0;
     end else begin
       if (jd_take) begin
-        job_active_reg <= 1'b1;
+        job_active_reg <= jd_any_live;
         job_first_reg  <= 1'b1;
-      end else if (l2_valid && l2_ready) begin
-        job_first_reg <= 1'b0;
+        job_tiles_reg  <= 6'd0;
+      end else begin
+        if (l2_valid && l2_ready) begin
+          job_first_reg <= 1'b0;
+        end
+        if (tile_end) begin
+          job_tiles_reg <= job_tiles_reg + 6'd1;
+        end
+        if ((store_done && round_job_end_reg) || job_kill_done) begin
+          job_active_reg <= 1'b0;
+        end
       end
     end
     if (jd_take) begin
@@ -171,22 +192,53 @@ module izs_detrend #(
     end
   end
 
+  // KILL TABLE
+  // A kill can come before the job's descriptor, so it is kept by tag until the job ends here.
+  localparam TAGS = 1 << `IZS_TAG_W;
+
+  reg [TAGS-1:0] kill_reg;
+  reg [5:0] kill_tiles_reg[0:TAGS-1];
+
+  assign job_killed = kill_reg[job_tag_reg];
+  assign job_kill_done = job_active_reg && job_killed && state_reg == ST_IDLE &&
+      job_tiles_reg == kill_tiles_reg[job_tag_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_reg <= {TAGS{1'b0}};
+    end else begin
+      if (job_kill_done) begin
+        kill_reg[job_tag_reg] <= 1'b0;
+      end
+      if (jd_take && !jd_any_live) begin
+        kill_reg[jd_tag] <= 1'b0;
+      end
+      if (kill_valid) begin
+        kill_reg[kill_tag] <= 1'b1;
+      end
+    end
+    if (kill_valid) begin
+      kill_tiles_reg[kill_tag] <= kill_tiles;
+    end
+  end
+
   // ROUND
   reg [4:0] round_tile_reg;
   reg [1:0] round_index_reg;
   reg round_cold_reg;
   reg [LANES*13-1:0] round_start_reg;  // first data tile position per lane
 
-  wire round_open = state_reg == ST_IDLE && head_first && (head_same_job || jd_take);
+  wire round_open = state_reg == ST_IDLE && head_first && head_same_job && !job_kill_done;
 
   integer lane;
 
   always @(posedge clk) begin
     if (round_open) begin
-      round_tile_reg  <= l2_tile;
-      round_index_reg <= l2_round;
+      round_tile_reg    <= l2_tile;
+      round_index_reg   <= l2_round;
+      round_job_end_reg <= l2_last_tile && l2_round == 2'd3;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        round_start_reg[lane*13+:13] <= {1'b0, (jd_take ? jd_vstart : job_vstart_reg)} +
+        round_start_reg[lane*13+:13] <= {1'b0, job_vstart_reg} +
             {3'b000, l2_tile, l2_round, lane[2:0]};
       end
     end
@@ -367,12 +419,22 @@ module izs_detrend #(
   end
 
   // CARRY STORE
+  // Rounds of a killed job still pass through the store, marked so that boxcar drops them.
   reg [2:0] store_lane_reg;
   reg [1:0] store_beat_reg;
+  reg store_drop_reg;
 
   wire store_state = state_reg == ST_STORE;
   wire store_take = store_state && dt_cw_ready;
-  wire store_done = store_take && store_lane_reg == 3'd7 && store_beat_reg == 2'd3;
+  assign store_done = store_take && store_lane_reg == 3'd7 && store_beat_reg == 2'd3;
+
+  always @(posedge clk) begin
+    if (state_reg == ST_DRAIN) begin
+      store_drop_reg <= job_killed || (kill_valid && kill_tag == job_tag_reg);
+    end
+  end
+
+  assign dt_cw_drop = store_drop_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
