@@ -38,6 +38,7 @@ module izs_cand #(
     // SCHEDULER
     input  wire                   kill_valid,
     input  wire [ `IZS_TAG_W-1:0] kill_tag,
+    input  wire [            5:0] kill_tiles,
     input  wire                   sh_valid,
     input  wire [`IZS_BEAM_W-1:0] sh_beam,
     input  wire [            1:0] sh_pass,
@@ -69,9 +70,8 @@ module izs_cand #(
   localparam TOP_W = SNR_W + 10 + POS_W + 4 + 1;
   localparam JD_W = TAG_W + `IZS_BEAM_W + 2 + `IZS_BLK_W + `IZS_LIVE_W + 1 + 8;
   localparam LEVELS = `IZS_WIDTHS;
-  localparam SHED_SLOTS = MAX_BEAMS * 4;
-  localparam SHED_IDX_W = $clog2(SHED_SLOTS);
   localparam SAMPLE_W = `IZS_SAMPLE_W;
+  localparam TAGS = 1 << TAG_W;
 
   // JOB QUEUE
   wire jq_valid;
@@ -120,17 +120,10 @@ module izs_cand #(
     end
   endfunction
 
-  function [SAMPLE_W-1:0] block_native;
-    input [2:0] beam;
-    input [1:0] pass;
-    input [SAMPLE_W-1:0] k0;
-    begin
-      block_native = (k0 << pass) | {{(SAMPLE_W - 3) {1'b0}}, beam[2:0] & ((3'd1 << pass) - 3'd1)};
-    end
-  endfunction
 
   // CURRENT JOB
   reg                    job_active_reg;
+  reg                    job_skip_reg;
   reg  [      TAG_W-1:0] job_tag_reg;
   reg  [`IZS_BEAM_W-1:0] job_beam_reg;
   reg  [            1:0] job_pass_reg;
@@ -138,10 +131,9 @@ module izs_cand #(
   reg  [`IZS_LIVE_W-1:0] job_live_reg;
   reg                    job_any_live_reg;
   reg  [            7:0] job_flags_reg;
-  reg                    job_killed_reg;
   reg                    job_storm_reg;
+  reg  [            5:0] job_tiles_reg;
   reg  [   SAMPLE_W-1:0] job_k0_reg;
-  reg  [ (1<<TAG_W)-1:0] kill_pending_reg;
 
   // STEP CONTROL
   wire                   step;
@@ -151,15 +143,18 @@ module izs_cand #(
   reg                    round_end_reg;
   reg                    job_end_reg;
   wire                   sv_idle;
-  wire                   job_close_killed;
+  wire                   pipe_idle;
 
-  wire                   accept_ok = !(bx_job_first && job_active_reg);
-  assign bx_ready = step && accept_ok;
+  // A job starts from the queue as soon as the previous one has left the lanes, so a job
+  // without tiles (skipped, or killed before its first tile) needs no event to start.
+  wire                   job_start = !job_active_reg && jq_valid && pipe_idle;
+  assign jq_pop   = job_start;
+
+  assign bx_ready = step && job_active_reg && !job_skip_reg && bx_tag == job_tag_reg;
   wire take = bx_valid && bx_ready;
-  wire job_start = take && bx_job_first;
-  assign jq_pop = job_start;
+  wire tile_end = take && bx_last && bx_round == 2'd3;
 
-  assign step   = conf_empty && sv_idle && !round_end_reg;
+  assign step = conf_empty && sv_idle && !round_end_reg;
 
   // CONTROL PIPELINE
   reg [8:0] ctl_reg[0:LEVELS-1];  // tile, round, round end, job end
@@ -183,7 +178,7 @@ module izs_cand #(
   wire [             8:0] decide_ctl = ctl_reg[LEVELS-1];
   wire                    decide_round_end = decide && decide_ctl[1];
 
-  wire                    unused_ctl = ^{bx_tag, bx_first, bx_pos[0]};
+  wire                    unused_ctl = ^{bx_first, bx_job_first, bx_pos[0]};
 
   // LANES
   wire                    bank_shift;
@@ -357,6 +352,8 @@ module izs_cand #(
 
   wire sv_pipe_empty = !ca_valid_reg && !sur_valid_reg;
 
+  assign pipe_idle = ctl_valid_reg == {LEVELS{1'b0}} && conf_empty && sv_idle && !round_end_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       sv_state_reg   <= SV_IDLE;
@@ -413,7 +410,6 @@ module izs_cand #(
   // Survivors sorted by S/N, then lower trial, earlier sample and smaller width.
   reg [TOP_W-1:0] top_reg[0:CAP-1];
   reg [5:0] top_count_reg;
-  reg top_storm_reg;
   reg [CAP-1:0] top_beaten;
   integer t;
 
@@ -443,72 +439,54 @@ module izs_cand #(
     end
   end
 
-  // OUTPUT SIDE
-  localparam [2:0] OUT_IDLE = 3'd0;
-  localparam [2:0] OUT_REC = 3'd1;
-  localparam [2:0] OUT_SUM = 3'd2;
-  localparam [2:0] OUT_DROP = 3'd3;
-  localparam [2:0] OUT_SHED_PICK = 3'd4;
-  localparam [2:0] OUT_SHED_READ = 3'd5;
-  localparam [2:0] OUT_SHED_LOAD = 3'd6;
 
-  localparam [1:0] KIND_CAND = 2'd0;
-  localparam [1:0] KIND_SUMMARY = 2'd1;
-  localparam [1:0] KIND_SHED = 2'd2;
+  // KILL TABLE
+  // A kill can come before the job's descriptor, so it is kept by tag until the job retires.
+  reg [TAGS-1:0] kill_reg;
+  reg [5:0] kill_tiles_reg[0:TAGS-1];
+  wire retire_ready;
 
-  reg [2:0] out_state_reg;
-  reg [1:0] out_kind_reg;
-  reg tvalid_reg;
-  reg summary_pending_reg;
-  reg rs_valid_reg;
-  wire out_free = !tvalid_reg || m_axis_cand_tready;
-  wire out_handshake = tvalid_reg && m_axis_cand_tready;
-  wire drop_done = out_free && !rs_valid_reg;
-  reg out_owned_reg;  // top list belongs to the output
-  reg out_killed_reg;
-  reg [TAG_W-1:0] out_tag_reg;
-  reg [`IZS_BEAM_W-1:0] out_beam_reg;
-  reg [1:0] out_pass_reg;
-  reg [`IZS_BLK_W-1:0] out_blk_reg;
-  reg [`IZS_LIVE_W-1:0] out_live_reg;
-  reg [7:0] out_flags_reg;
-  reg [5:0] out_count_reg;
-  reg [SAMPLE_W-1:0] out_base_reg;
-  reg [5:0] out_index_reg;
-
-  assign list_busy = out_owned_reg;
-
-  // JOB STATE UPDATE
-  wire kill_current = kill_valid && job_active_reg && kill_tag == job_tag_reg;
-  wire kill_output = kill_valid && out_owned_reg && kill_tag == out_tag_reg;
-  wire job_killed_now = job_killed_reg || kill_current;
-  wire [(1<<TAG_W)-1:0] kill_bit = {{((1 << TAG_W) - 1) {1'b0}}, 1'b1} << kill_tag;
-  wire [(1<<TAG_W)-1:0] start_bit = {{((1 << TAG_W) - 1) {1'b0}}, 1'b1} << jq_tag;
-
-  assign job_close_killed = job_active_reg && job_killed_reg && bx_valid && bx_job_first &&
-      ctl_valid_reg == {LEVELS{1'b0}} && conf_empty && sv_idle && !round_end_reg;
+  wire job_killed = kill_reg[job_tag_reg];
+  wire kill_passed = job_skip_reg || job_tiles_reg == kill_tiles_reg[job_tag_reg];
+  wire retire = job_active_reg && job_killed && kill_passed && pipe_idle && retire_ready;
+  wire skip_done = job_active_reg && job_skip_reg && !job_killed && !list_busy;
+  wire hand_over = (job_finish && !job_killed) || skip_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      job_active_reg   <= 1'b0;
-      job_killed_reg   <= 1'b0;
-      job_storm_reg    <= 1'b0;
-      kill_pending_reg <= {(1 << TAG_W) {1'b0}};
+      kill_reg <= {TAGS{1'b0}};
     end else begin
-      if (kill_valid && !kill_current && !kill_output) begin
-        kill_pending_reg <= kill_pending_reg | kill_bit;
+      if (retire) begin
+        kill_reg[job_tag_reg] <= 1'b0;
       end
+      if (kill_valid) begin
+        kill_reg[kill_tag] <= 1'b1;
+      end
+    end
+    if (kill_valid) begin
+      kill_tiles_reg[kill_tag] <= kill_tiles;
+    end
+  end
+
+  // JOB STATE UPDATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_active_reg <= 1'b0;
+      job_skip_reg   <= 1'b0;
+      job_storm_reg  <= 1'b0;
+      job_tiles_reg  <= 6'd0;
+    end else begin
       if (job_start) begin
         job_active_reg <= 1'b1;
-        job_killed_reg <= kill_pending_reg[jq_tag] || (kill_valid && kill_tag == jq_tag);
-        job_storm_reg <= 1'b0;
-        kill_pending_reg <= kill_pending_reg & ~start_bit;
+        job_skip_reg   <= !jq_any_live;
+        job_storm_reg  <= 1'b0;
+        job_tiles_reg  <= 6'd0;
       end else begin
-        if (kill_current) begin
-          job_killed_reg <= 1'b1;
-        end
-        if (job_finish || job_close_killed) begin
+        if (job_finish || skip_done || retire) begin
           job_active_reg <= 1'b0;
+        end
+        if (tile_end) begin
+          job_tiles_reg <= job_tiles_reg + 6'd1;
         end
         if (bank_shift && |lane_overflow) begin
           job_storm_reg <= 1'b1;
@@ -520,6 +498,9 @@ module izs_cand #(
     end
   end
 
+  localparam [7:0] FLAG_COLD = 8'd1 << `IZS_FLAG_COLD;
+  localparam [7:0] FLAG_MEM_ERR = 8'd1 << `IZS_FLAG_MEM_ERR;
+
   always @(posedge clk) begin
     if (job_start) begin
       job_tag_reg      <= jq_tag;
@@ -528,301 +509,62 @@ module izs_cand #(
       job_blk_reg      <= jq_blk;
       job_live_reg     <= jq_live;
       job_any_live_reg <= jq_any_live;
-      job_flags_reg    <= jq_flags | (bx_cold ? 8'h10 : 8'h00) | (bx_rd_err ? 8'h08 : 8'h00);
+      job_flags_reg    <= jq_flags;
       job_k0_reg       <= block_k0(jq_beam[2:0], jq_pass, jq_blk);
     end else if (take) begin
-      job_flags_reg <= job_flags_reg | (bx_cold ? 8'h10 : 8'h00) | (bx_rd_err ? 8'h08 : 8'h00);
+      job_flags_reg <= job_flags_reg | (bx_cold ? FLAG_COLD : 8'h00) |
+          (bx_rd_err ? FLAG_MEM_ERR : 8'h00);
     end
   end
 
   // TOP LIST COUNT
-  wire hand_over = job_finish && !job_killed_now;
-
   always @(posedge clk) begin
-    if (!rst_n) begin
-      top_count_reg <= 6'd0;
-      top_storm_reg <= 1'b0;
-    end else if (job_start || job_close_killed || (job_finish && job_killed_now)) begin
-      top_count_reg <= 6'd0;
-    end else if (out_state_reg == OUT_SUM && m_axis_cand_tvalid && m_axis_cand_tready &&
-                 out_kind_reg == KIND_SUMMARY) begin
-      top_count_reg <= 6'd0;
-    end else if (out_state_reg == OUT_DROP && drop_done) begin
+    if (!rst_n || job_start) begin
       top_count_reg <= 6'd0;
     end else if (top_insert && top_count_reg != CAP) begin
       top_count_reg <= top_count_reg + 6'd1;
     end
-    top_storm_reg <= 1'b0;
   end
 
-  wire unused_top_storm = top_storm_reg;
+  // RECORDS AND SUMMARIES
+  wire [4:0] list_index;
+  wire [5:0] hand_count = job_any_live_reg ? top_count_reg : 6'd0;
+  wire hand_storm = job_any_live_reg && job_storm_reg;
 
-  // RECORD REGISTER
-  reg [`IZS_REC_W-1:0] tdata_reg;
-  reg tlast_reg;
-
-  // Record stage: one list entry with its boxcar start offset
-  reg [TOP_W-1:0] rs_entry_reg;
-  reg [13:0] rs_offset_reg;
-
-  wire [TOP_W-1:0] list_entry = top_reg[out_index_reg[4:0]];
-  wire [POS_W-1:0] list_pos = list_entry[POS_W+4:5];
-  wire [3:0] list_width = list_entry[4:1];
-  wire [10:0] list_start = {1'b0, list_pos} - (11'd1 << list_width) + 11'd1;
-  wire [13:0] list_offset = {{3{list_start[10]}}, list_start} << out_pass_reg;
-
-  wire rs_move = rs_valid_reg && out_free && out_state_reg == OUT_REC;
-  wire rs_load = out_state_reg == OUT_REC && !out_killed_reg && out_index_reg < out_count_reg &&
-      (!rs_valid_reg || rs_move);
-
-  wire unused_rs = ^rs_entry_reg[14:5];
-  wire [SAMPLE_W-1:0] rs_sample = out_base_reg + {{(SAMPLE_W - 14) {rs_offset_reg[13]}}, rs_offset_reg};
-
-  reg [`IZS_REC_W-1:0] cand_record;
-  reg [`IZS_REC_W-1:0] summary_record;
-
-  always @(*) begin
-    cand_record = {`IZS_REC_W{1'b0}};
-    cand_record[`IZS_FLAG_EDGE] = rs_entry_reg[0];
-    cand_record[`IZS_REC_BEAM] = out_beam_reg;
-    cand_record[`IZS_REC_PASS] = out_pass_reg;
-    cand_record[`IZS_REC_TRIAL] = rs_entry_reg[TOP_W-SNR_W-1-:10];
-    cand_record[`IZS_REC_WIDTH] = rs_entry_reg[4:1];
-    cand_record[`IZS_REC_SAMPLE] = rs_sample;
-    cand_record[`IZS_REC_SNR] = rs_entry_reg[TOP_W-1-:SNR_W];
-    cand_record[`IZS_REC_LIVE] = out_live_reg;
-
-    summary_record = {`IZS_REC_W{1'b0}};
-    summary_record[`IZS_REC_FLAGS] = out_flags_reg;
-    summary_record[`IZS_REC_BEAM] = out_beam_reg;
-    summary_record[`IZS_REC_PASS] = out_pass_reg;
-    summary_record[`IZS_REC_COUNT] = {10'd0, out_count_reg};
-    summary_record[`IZS_REC_SAMPLE] = out_base_reg;
-    summary_record[`IZS_REC_BLOCK] = out_blk_reg;
-    summary_record[`IZS_REC_LIVE] = out_live_reg;
-  end
-
-  // SHED COUNTERS
-  reg [15:0] shed_count_reg[0:SHED_SLOTS-1];
-  reg [`IZS_BLK_W-1:0] shed_first_reg[0:SHED_SLOTS-1];
-  reg [SHED_SLOTS-1:0] shed_pending_reg;
-  reg [SHED_IDX_W-1:0] shed_pick_reg;
-  reg [15:0] shed_count_cap_reg;
-  reg [`IZS_BLK_W-1:0] shed_first_cap_reg;
-  reg [SAMPLE_W-1:0] shed_k0_reg;
-
-  wire [SHED_IDX_W-1:0] sh_index = {sh_beam[SHED_IDX_W-3:0], sh_pass};
-  wire shed_capture = out_state_reg == OUT_SHED_READ;
-  wire sh_hits_capture = sh_valid && shed_capture && sh_index == shed_pick_reg;
-
-  reg [SHED_IDX_W-1:0] shed_first_set;
-  integer q;
-
-  always @(*) begin
-    shed_first_set = {SHED_IDX_W{1'b0}};
-    for (q = SHED_SLOTS - 1; q >= 0; q = q - 1) begin
-      if (shed_pending_reg[q]) begin
-        shed_first_set = q[SHED_IDX_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      shed_pending_reg <= {SHED_SLOTS{1'b0}};
-    end else begin
-      if (shed_capture && !sh_hits_capture) begin
-        shed_pending_reg[shed_pick_reg] <= 1'b0;
-      end
-      if (sh_valid) begin
-        shed_pending_reg[sh_index] <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sh_valid) begin
-      if (!shed_pending_reg[sh_index] || sh_hits_capture) begin
-        shed_count_reg[sh_index] <= 16'd1;
-        shed_first_reg[sh_index] <= sh_blk;
-      end else if (shed_count_reg[sh_index] != 16'hFFFF) begin
-        shed_count_reg[sh_index] <= shed_count_reg[sh_index] + 16'd1;
-      end
-    end
-    if (out_state_reg == OUT_SHED_PICK) begin
-      shed_pick_reg <= shed_first_set;
-    end
-    if (shed_capture) begin
-      shed_count_cap_reg <= shed_count_reg[shed_pick_reg];
-      shed_first_cap_reg <= shed_first_reg[shed_pick_reg];
-      shed_k0_reg <= block_k0(
-          shed_pick_reg[4:2], shed_pick_reg[1:0], shed_first_reg[shed_pick_reg]
-      );
-    end
-  end
-
-  wire [`IZS_BEAM_W-1:0] shed_beam = {
-    {(`IZS_BEAM_W - SHED_IDX_W + 2) {1'b0}}, shed_pick_reg[SHED_IDX_W-1:2]
-  };
-  wire [1:0] shed_pass = shed_pick_reg[1:0];
-
-  reg [`IZS_REC_W-1:0] shed_record;
-
-  always @(*) begin
-    shed_record = {`IZS_REC_W{1'b0}};
-    shed_record[`IZS_FLAG_SUMMARY] = 1'b1;
-    shed_record[`IZS_FLAG_SHED] = 1'b1;
-    shed_record[`IZS_REC_BEAM] = shed_beam;
-    shed_record[`IZS_REC_PASS] = shed_pass;
-    shed_record[`IZS_REC_COUNT] = shed_count_cap_reg;
-    shed_record[`IZS_REC_SAMPLE] = block_native(shed_beam[2:0], shed_pass, shed_k0_reg);
-    shed_record[`IZS_REC_BLOCK] = shed_first_cap_reg;
-  end
-
-  // OUTPUT SEQUENCE
-  wire summary_sent = out_handshake && out_kind_reg == KIND_SUMMARY;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_state_reg  <= OUT_IDLE;
-      out_owned_reg  <= 1'b0;
-      out_killed_reg <= 1'b0;
-      out_index_reg  <= 6'd0;
-      rs_valid_reg   <= 1'b0;
-    end else begin
-      if (kill_output) begin
-        out_killed_reg <= 1'b1;
-      end
-      if (hand_over) begin
-        out_owned_reg  <= 1'b1;
-        out_killed_reg <= 1'b0;
-      end
-      if (rs_load) begin
-        rs_valid_reg  <= 1'b1;
-        out_index_reg <= out_index_reg + 6'd1;
-      end else if (rs_move || out_state_reg == OUT_DROP) begin
-        rs_valid_reg <= 1'b0;
-      end
-      case (out_state_reg)
-        OUT_IDLE: begin
-          out_index_reg <= 6'd0;
-          if (shed_pending_reg != {SHED_SLOTS{1'b0}}) begin
-            out_state_reg <= OUT_SHED_PICK;
-          end else if (out_owned_reg) begin
-            out_state_reg <= OUT_REC;
-          end
-        end
-        OUT_REC: begin
-          if (out_killed_reg || kill_output) begin
-            out_state_reg <= OUT_DROP;
-          end else if (out_index_reg >= out_count_reg && !rs_valid_reg) begin
-            out_state_reg <= OUT_SUM;
-          end
-        end
-        OUT_SUM: begin
-          if (summary_sent) begin
-            out_state_reg <= OUT_IDLE;
-            out_owned_reg <= 1'b0;
-          end else if ((out_killed_reg || kill_output) && out_kind_reg != KIND_SUMMARY) begin
-            out_state_reg <= OUT_DROP;
-          end
-        end
-        OUT_DROP: begin
-          if (drop_done) begin
-            out_state_reg <= OUT_IDLE;
-            out_owned_reg <= 1'b0;
-          end
-        end
-        OUT_SHED_PICK: out_state_reg <= OUT_SHED_READ;
-        OUT_SHED_READ: out_state_reg <= OUT_SHED_LOAD;
-        OUT_SHED_LOAD: if (out_free) out_state_reg <= OUT_IDLE;
-        default: out_state_reg <= OUT_IDLE;
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rs_load) begin
-      rs_entry_reg  <= list_entry;
-      rs_offset_reg <= list_offset;
-    end
-    if (hand_over) begin
-      out_tag_reg <= job_tag_reg;
-      out_beam_reg <= job_beam_reg;
-      out_pass_reg <= job_pass_reg;
-      out_blk_reg <= job_blk_reg;
-      out_live_reg <= job_live_reg;
-      out_count_reg <= job_any_live_reg ? top_count_reg : 6'd0;
-      out_flags_reg <= (job_flags_reg & 8'b0111_1000) | 8'b0000_0001 |
-          ((job_any_live_reg && job_storm_reg) ? 8'b0000_0010 : 8'b0000_0000);
-      out_base_reg <= block_native(job_beam_reg[2:0], job_pass_reg, job_k0_reg);
-    end
-  end
-
-  // RECORD REGISTER UPDATE
-  wire load_cand = rs_move;
-  wire load_summary = out_state_reg == OUT_SUM && out_free && !summary_pending_reg &&
-      !out_killed_reg && !kill_output;
-  wire load_shed = out_state_reg == OUT_SHED_LOAD && out_free;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      summary_pending_reg <= 1'b0;
-    end else if (load_summary) begin
-      summary_pending_reg <= 1'b1;
-    end else if (out_state_reg != OUT_SUM) begin
-      summary_pending_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tvalid_reg   <= 1'b0;
-      tlast_reg    <= 1'b0;
-      out_kind_reg <= KIND_CAND;
-    end else if (out_free) begin
-      tvalid_reg <= load_cand || load_summary || load_shed;
-      tlast_reg <= load_summary || load_shed;
-      out_kind_reg <= load_summary ? KIND_SUMMARY : load_shed ? KIND_SHED : KIND_CAND;
-    end
-    if (out_free) begin
-      tdata_reg <= load_summary ? summary_record : load_shed ? shed_record : cand_record;
-    end
-  end
-
-  assign m_axis_cand_tvalid = tvalid_reg;
-  assign m_axis_cand_tdata  = tdata_reg;
-  assign m_axis_cand_tlast  = tlast_reg;
-
-  // COMPLETION
-  reg jc_valid_reg;
-  reg ev_cand_reg;
-  reg ev_storm_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      jc_valid_reg <= 1'b0;
-      ev_cand_reg  <= 1'b0;
-      ev_storm_reg <= 1'b0;
-    end else begin
-      jc_valid_reg <= summary_sent;
-      ev_cand_reg  <= out_handshake && out_kind_reg == KIND_CAND;
-      ev_storm_reg <= summary_sent && tdata_reg[`IZS_FLAG_STORM];
-    end
-  end
-
-  reg [TAG_W-1:0] jc_tag_reg;
-
-  always @(posedge clk) begin
-    if (summary_sent) begin
-      jc_tag_reg <= out_tag_reg;
-    end
-  end
-
-  assign jc_valid = jc_valid_reg;
-  assign jc_tag = jc_tag_reg;
-  assign ev_cand = ev_cand_reg;
-  assign ev_storm = ev_storm_reg;
-  assign ev_job_done = jc_valid_reg;
+  izs_cand_out #(
+      .MAX_BEAMS(MAX_BEAMS)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hand_over(hand_over),
+      .hand_tag(job_tag_reg),
+      .hand_beam(job_beam_reg),
+      .hand_pass(job_pass_reg),
+      .hand_blk(job_blk_reg),
+      .hand_live(job_live_reg),
+      .hand_flags(job_flags_reg),
+      .hand_storm(hand_storm),
+      .hand_count(hand_count),
+      .hand_k0(job_k0_reg),
+      .list_busy(list_busy),
+      .list_index(list_index),
+      .list_entry(top_reg[list_index]),
+      .retire_valid(retire),
+      .retire_ready(retire_ready),
+      .retire_tag(job_tag_reg),
+      .sh_valid(sh_valid),
+      .sh_beam(sh_beam),
+      .sh_pass(sh_pass),
+      .sh_blk(sh_blk),
+      .jc_valid(jc_valid),
+      .jc_tag(jc_tag),
+      .m_axis_cand_tvalid(m_axis_cand_tvalid),
+      .m_axis_cand_tready(m_axis_cand_tready),
+      .m_axis_cand_tdata(m_axis_cand_tdata),
+      .m_axis_cand_tlast(m_axis_cand_tlast),
+      .ev_cand(ev_cand),
+      .ev_storm(ev_storm),
+      .ev_job_done(ev_job_done)
+  );
 
 endmodule

@@ -6,6 +6,7 @@ rtl/izs_detrend.v
 rtl/izs_boxcar_lane.v
 rtl/izs_boxcar.v
 rtl/izs_cand_lane.v
+rtl/izs_cand_out.v
 rtl/izs_cand.v
 dv/checkers/izs_common_chk.sv
 dv/checkers/izs_detrend_chk.sv

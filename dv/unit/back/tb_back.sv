@@ -74,6 +74,7 @@ module tb_back;
   logic [2:0] dt_cw_lane;
   logic [1:0] dt_cw_beat;
   logic [255:0] dt_cw_data;
+  logic dt_cw_drop;
 
   logic cw_valid, cw_ready;
   logic [39:0] cw_addr;
@@ -104,6 +105,7 @@ module tb_back;
 
   logic kill_valid;
   logic [3:0] kill_tag;
+  logic [5:0] kill_tiles;
   logic sh_valid;
   logic [5:0] sh_beam;
   logic [1:0] sh_pass;
@@ -134,6 +136,9 @@ module tb_back;
       .jd_vstart(jd_vstart),
       .jd_vend(jd_vend),
       .jd_first_tile(jd_first_tile),
+      .kill_valid(kill_valid),
+      .kill_tag(kill_tag),
+      .kill_tiles(kill_tiles),
       .cr_valid(cr_valid),
       .cr_ready(cr_ready),
       .cr_tag(cr_tag),
@@ -190,6 +195,7 @@ module tb_back;
       .dt_cw_lane(dt_cw_lane),
       .dt_cw_beat(dt_cw_beat),
       .dt_cw_data(dt_cw_data),
+      .dt_cw_drop(dt_cw_drop),
       .busy_back(busy_back)
   );
 
@@ -234,6 +240,7 @@ module tb_back;
       .dt_cw_lane(dt_cw_lane),
       .dt_cw_beat(dt_cw_beat),
       .dt_cw_data(dt_cw_data),
+      .dt_cw_drop(dt_cw_drop),
       .cw_valid(cw_valid),
       .cw_ready(cw_ready),
       .cw_addr(cw_addr),
@@ -297,6 +304,7 @@ module tb_back;
       .bx_snr(bx_snr),
       .kill_valid(kill_valid),
       .kill_tag(kill_tag),
+      .kill_tiles(kill_tiles),
       .sh_valid(sh_valid),
       .sh_beam(sh_beam),
       .sh_pass(sh_pass),
@@ -328,7 +336,8 @@ module tb_back;
     int err_tile;
     int err_record;
     int flat;
-    int kill_tile;
+    int kill_tiles;  // tiles sent before the job was killed, -1 for no kill
+    int kill_after;  // tiles after which the kill is sent, -1 for a kill ahead of the descriptor
   } job_t;
 
   typedef struct {
@@ -359,13 +368,26 @@ module tb_back;
   sample_t expected[$];
   trial_model trials[int];  // by (beam, pass, trial)
   logic [255:0] memory[longint];  // by record address times 8 plus beat
-  int records_stored[int];  // by job index
-  int jobs_done_stored;
+  int last_writer[longint];  // job that wrote a record, by address
+  int stored[int];  // records written, by job
+  int next_store[int];  // next trial index written, by job
+  localparam MAX_JOBS = 64;
+  bit store_done[MAX_JOBS];
+  bit jc_seen[MAX_JOBS];
+  bit kill_sent[MAX_JOBS];
+  bit kill_requested[MAX_JOBS];
+  longint kill_cycle[int];
+  longint round_cycle[int][int];  // by job, then 4 * tile + round
   int errors = 0;
   int seed;
   int mode;
-  int bx_stall_pct;
+  int epoch = 0;
+  bit early_go = 0;
+  longint cycle = 0;
   int out_stall_pct;
+  int tags;
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   function automatic int key(int beam, int pass, int trial);
     return (beam * 4 + pass) * 1024 + trial;
@@ -373,6 +395,25 @@ module tb_back;
 
   function automatic longint record_addr(int beam, int pass, int trial);
     return longint'(cfg_mem_base) + longint'(CARRY_OFFSET) + longint'(key(beam, pass, trial)) * 256;
+  endfunction
+
+  function automatic bit killed(int n);
+    return jobs[n].kill_tiles >= 0;
+  endfunction
+
+  // Tiles that reach the back end.
+  function automatic int tiles_sent(int n);
+    if (!jobs[n].any_live) return 0;
+    return killed(n) ? jobs[n].kill_tiles : jobs[n].tiles;
+  endfunction
+
+  // Latest earlier job of the same beam and pass that searched a trial, or -1.
+  function automatic int prev_writer(int n, int trial);
+    for (int m = n - 1; m >= 0; m--)
+      if (jobs[m].beam == jobs[n].beam && jobs[m].pass == jobs[n].pass &&
+          trial >= 32 * jobs[m].first_tile && trial < 32 * (jobs[m].first_tile + tiles_sent(m)))
+        return m;
+    return -1;
   endfunction
 
   // Gaussian-like noise from a sum of uniforms.
@@ -386,9 +427,17 @@ module tb_back;
   task automatic plan();
     job_t j;
     pulse_t p;
-    int count = mode == 1 ? 4 : mode == 2 ? 4 : mode == 3 ? 6 : mode == 4 ? 9 : 7;
+    int count;
+    case (mode)
+      1, 2: count = 4;
+      3: count = 6;
+      4: count = 9;
+      5, 8: count = 8;
+      default: count = 7;
+    endcase
+    tags = mode == 5 ? 3 : 16;
     for (int n = 0; n < count; n++) begin
-      j.tag = n % 16;
+      j.tag = n % tags;
       j.beam = 1 + (n % 2) * 4;
       j.pass = n % 2 == 0 ? 0 : 2;
       j.blk = 100 + n / 2;
@@ -402,9 +451,10 @@ module tb_back;
       j.err_tile = -1;
       j.err_record = -1;
       j.flat = 0;
-      j.kill_tile = -1;
+      j.kill_tiles = -1;
+      j.kill_after = -1;
       case (mode)
-        0: begin
+        0, 6: begin
           if (n == 4) j.err_tile = j.first_tile;
           if (n == 5) j.err_record = 9;
           if (n == 3) j.vend = 1900;
@@ -426,11 +476,11 @@ module tb_back;
         3: begin
           if (n == 2) begin
             j.tiles = 3;
-            j.kill_tile = j.first_tile + 1;
+            j.kill_tiles = 2;
+            j.kill_after = 1;
           end
-          if (n == 4) j.cold = 1;
         end
-        default: begin
+        4: begin
           j.beam = 3;
           j.pass = 1;
           j.blk = 40 + n;
@@ -439,7 +489,30 @@ module tb_back;
           j.cold = n == 0;
           j.thr = 16'h0800;
         end
+        5: begin
+          if (n == 2) begin
+            j.tiles = 3;
+            j.kill_tiles = 1;
+          end
+          if (n == 3) j.kill_tiles = 0;
+          if (n == 5) j.any_live = 0;
+        end
+        8: begin
+          j.beam = 4;
+          j.pass = 0;
+          j.blk = 10 + n;
+          j.tiles = 2;
+          j.cold = n == 0;
+          j.flat = 2;
+          j.thr = 16'h0800;
+        end
+        default: begin
+        end
       endcase
+      // A job after a shed or skipped one starts cold.
+      if (prev_job_planned(j) >= 0 && (jobs[prev_job_planned(j)].kill_tiles >= 0 ||
+                                       !jobs[prev_job_planned(j)].any_live))
+        j.cold = 1;
       jobs.push_back(j);
       if (mode == 4) begin
         p.trial = 32 * j.first_tile + 13;
@@ -447,7 +520,7 @@ module tb_back;
         p.width = 1 << n;
         p.amp = int'(15.0 * 34.6 / $sqrt(real'(p.width)) + 0.5);
         pulses[n].push_back(p);
-      end else if (!j.flat) begin
+      end else if (j.flat == 0) begin
         for (int k = 0; k < (mode == 1 ? 40 : 6); k++) begin
           p.trial = 32 * j.first_tile + $urandom_range(0, 32 * j.tiles - 1);
           p.pos = $urandom_range(0, 1023);
@@ -459,10 +532,16 @@ module tb_back;
     end
   endtask
 
+  function automatic int prev_job_planned(job_t j);
+    for (int m = jobs.size() - 1; m >= 0; m--)
+      if (jobs[m].beam == j.beam && jobs[m].pass == j.pass) return m;
+    return -1;
+  endfunction
+
   // SERIES VALUE
   function automatic int series(int n, int trial, int pos);
     int v;
-    if (jobs[n].flat) return 5000;
+    if (jobs[n].flat == 1) return 5000;
     v = 5000 + noise(60);
     foreach (pulses[n][k]) begin
       automatic pulse_t p = pulses[n][k];
@@ -487,6 +566,7 @@ module tb_back;
 
   typedef struct {
     bit kill;
+    int job;
     int tag;
     int tile;
     int round;
@@ -496,41 +576,88 @@ module tb_back;
     logic [LANES*20-1:0] data;
   } series_item_t;
 
+  event_t job_events[int][int][$];  // job, trial
+  bit job_cold[int];
+  bit job_mem_err[int];
+
   int job_queue[$];
+  int kill_queue[$];
   carry_item_t carry_queue[$];
   series_item_t series_queue[$];
 
+  // The previous holder of a tag must have completed before the tag is sent again.
+  function automatic bit tag_free(int n);
+    for (int m = 0; m < n; m++) if (jobs[m].tag == jobs[n].tag && !jc_seen[m]) return 0;
+    return 1;
+  endfunction
+
+  // Drivers ignore ready in reset; with early_go they load their first item in the last reset
+  // cycle, so the first cycle after reset carries a transfer.
+  wire drive_hold = !rst_n && !early_go;
+  wire live_ready = rst_n;
+
   // JOB DRIVER
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (drive_hold) begin
       jd_valid <= 0;
-    end else if (!jd_valid || jd_ready) begin
+    end else if (!jd_valid || (jd_ready && live_ready)) begin
       jd_valid <= 0;
-      if (job_queue.size() != 0 && $urandom_range(0, 3) == 0) begin
-        automatic int n = job_queue.pop_front();
-        jd_valid <= 1;
-        jd_tag <= 4'(jobs[n].tag);
-        jd_beam <= 6'(jobs[n].beam);
-        jd_pass <= 2'(jobs[n].pass);
-        jd_blk <= 32'(jobs[n].blk);
-        jd_snr_thr <= 16'(jobs[n].thr);
-        jd_live_count <= 11'd1000;
-        jd_any_live <= jobs[n].any_live;
-        jd_flags <= 8'h00;
-        jd_vstart <= 12'(jobs[n].vstart);
-        jd_vend <= 12'(jobs[n].vend);
-        jd_first_tile <= 5'(jobs[n].first_tile);
+      if (job_queue.size() != 0 && tag_free(job_queue[0])) begin
+        automatic int n = job_queue[0];
+        if (killed(n) && jobs[n].kill_after < 0 && !kill_sent[n]) begin
+          if (!kill_requested[n]) kill_queue.push_back(n);
+          kill_requested[n] = 1;
+        end else if (mode == 8 || !rst_n || $urandom_range(0, 3) == 0) begin
+          void'(job_queue.pop_front());
+          jd_valid <= 1;
+          jd_tag <= 4'(jobs[n].tag);
+          jd_beam <= 6'(jobs[n].beam);
+          jd_pass <= 2'(jobs[n].pass);
+          jd_blk <= 32'(jobs[n].blk);
+          jd_snr_thr <= 16'(jobs[n].thr);
+          jd_live_count <= 11'd1000;
+          jd_any_live <= jobs[n].any_live;
+          jd_flags <= 8'h00;
+          jd_vstart <= 12'(jobs[n].vstart);
+          jd_vend <= 12'(jobs[n].vend);
+          jd_first_tile <= 5'(jobs[n].first_tile);
+        end
       end
+    end
+  end
+
+  // KILL DRIVER
+  int kill_job;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_valid <= 0;
+    end else begin
+      kill_valid <= 0;
+      if (kill_queue.size() != 0) begin
+        automatic int n = kill_queue.pop_front();
+        kill_valid <= 1;
+        kill_tag <= 4'(jobs[n].tag);
+        kill_tiles <= 6'(jobs[n].kill_tiles);
+        kill_job <= n;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && kill_valid) begin
+      kill_sent[kill_job] = 1;
+      kill_cycle[kill_job] = cycle;
     end
   end
 
   // CARRY DRIVER
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (drive_hold) begin
       cr_valid <= 0;
-    end else if (!cr_valid || cr_ready) begin
+    end else if (!cr_valid || (cr_ready && live_ready)) begin
       cr_valid <= 0;
-      if (carry_queue.size() != 0 && $urandom_range(0, 2) != 0) begin
+      if (carry_queue.size() != 0 && (mode == 8 || !rst_n || $urandom_range(0, 2) != 0)) begin
         automatic carry_item_t c = carry_queue.pop_front();
         cr_valid <= 1;
         cr_tag <= 4'(c.tag);
@@ -544,18 +671,24 @@ module tb_back;
     end
   end
 
-  // Carries of a job are read after the previous job stored its own.
-  initial begin
-    wait (rst_n);
+  // A record is read once the previous job of the beam and pass has written it.
+  task automatic gen_carries(int my_epoch);
     foreach (jobs[n]) begin
       automatic job_t j = jobs[n];
-      while (jobs_done_stored < n) @(posedge clk);
-      for (int t = 0; t < j.tiles; t++) begin
+      for (int t = 0; t < tiles_sent(n); t++) begin
         automatic int tile = j.first_tile + t;
         for (int r = 0; r < 32; r++) begin
           automatic int trial = 32 * tile + r;
           automatic longint addr = record_addr(j.beam, j.pass, trial);
-          automatic bit cold = j.cold || !memory.exists(addr * 8) || r == j.err_record;
+          automatic bit cold;
+          automatic int earlier = prev_writer(n, trial);
+          if (!j.cold && earlier >= 0) begin
+            while (!(last_writer.exists(addr) && last_writer[addr] == earlier)) begin
+              @(posedge clk);
+              if (epoch != my_epoch) return;
+            end
+          end
+          cold = j.cold || !memory.exists(addr * 8) || r == j.err_record;
           for (int b = (cold ? 7 : 0); b < 8; b++) begin
             carry_item_t c;
             c.tag = j.tag;
@@ -570,23 +703,25 @@ module tb_back;
         end
       end
     end
-  end
+  endtask
 
   // SERIES DRIVER
+  series_item_t l2_item;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (rst_n && l2_valid && l2_ready && l2_item.pos == 1023)
+      round_cycle[l2_item.job][4*l2_item.tile+l2_item.round] = cycle;
+    if (drive_hold) begin
       l2_valid <= 0;
-      kill_valid <= 0;
     end else begin
-      kill_valid <= 0;
-      if (!l2_valid || l2_ready) begin
+      if (!l2_valid || (l2_ready && live_ready)) begin
         l2_valid <= 0;
         if (series_queue.size() != 0 && series_queue[0].kill) begin
           automatic series_item_t k = series_queue.pop_front();
-          kill_valid <= 1;
-          kill_tag <= 4'(k.tag);
-        end else if (series_queue.size() != 0 && $urandom_range(0, 9) != 0) begin
+          kill_queue.push_back(k.job);
+        end else if (series_queue.size() != 0 && (mode == 8 || !rst_n || $urandom_range(0, 9) != 0)) begin
           automatic series_item_t b = series_queue.pop_front();
+          l2_item <= b;
           l2_valid <= 1;
           l2_tag <= 4'(b.tag);
           l2_tile <= 5'(b.tile);
@@ -603,22 +738,19 @@ module tb_back;
   end
 
   // SERIES GENERATOR AND MODEL
-  initial begin
-    wait (rst_n);
-    foreach (jobs[n]) job_queue.push_back(n);
+  task automatic gen_series(int my_epoch);
     foreach (jobs[n]) begin
       automatic job_t j = jobs[n];
       job_cold[n] = 0;
       job_mem_err[n] = 0;
-      for (int t = 0; t < j.tiles; t++) begin
+      for (int t = 0; t < tiles_sent(n); t++) begin
         automatic int tile = j.first_tile + t;
         automatic bit err = tile == j.err_tile;
-        if (tile == j.kill_tile) begin
+        if (t == j.kill_after) begin
           series_item_t k;
           k.kill = 1;
-          k.tag = j.tag;
+          k.job = n;
           series_queue.push_back(k);
-          break;
         end
         for (int r = 0; r < 4; r++) begin
           automatic bit round_empty = 0;
@@ -630,7 +762,10 @@ module tb_back;
             if (j.cold || fresh || 8 * r + l == j.err_record) trials[k].cold();
             if (trials[k].base.empty() && trials[k].scale.empty()) round_empty = 1;
           end
-          while (series_queue.size() > 2048) @(posedge clk);
+          while (series_queue.size() > 2048) begin
+            @(posedge clk);
+            if (epoch != my_epoch) return;
+          end
           for (int pos = 0; pos < 1024; pos++) begin
             sample_t s;
             series_item_t b;
@@ -645,6 +780,7 @@ module tb_back;
             s.rd_err = err;
             s.cold = pos == 0 && round_empty && !err;
             b.kill = 0;
+            b.job = n;
             b.tag = j.tag;
             b.tile = tile;
             b.round = r;
@@ -680,18 +816,30 @@ module tb_back;
           end
         end
       end
+      if (tiles_sent(n) == j.kill_after) begin
+        series_item_t k;
+        k.kill = 1;
+        k.job = n;
+        series_queue.push_back(k);
+      end
       expect_job(n);
     end
-  end
+  endtask
 
   // EVENT MONITOR
   int samples_seen = 0;
   int events_seen = 0;
+  longint first_take = -1;
+  longint last_take = 0;
 
+  always @(posedge clk) begin
+    if (rst_n && l2_valid && l2_ready && first_take < 0 && l2_item.job == 1) first_take = cycle;
+  end
 
   always @(posedge clk) begin
     if (rst_n && bx_valid && bx_ready) begin
       sample_t s;
+      last_take = cycle;
       if (expected.size() == 0) begin
         $error("unexpected sample");
         errors++;
@@ -725,17 +873,32 @@ module tb_back;
   end
 
   // CARRY WRITE MONITOR
+  // A record belongs to the oldest job of its beam and pass that has not finished storing. A killed
+  // job may write only rounds whose last sample went in before its kill.
   logic [255:0] record_beats[8];
   int record_beat = 0;
-  int store_job = 0;
-  int store_count = 0;
+  int killed_writes = 0;
 
   always @(posedge clk) begin
-    if (rst_n) cw_ready <= $urandom_range(0, 3) != 0;
+    if (rst_n) cw_ready <= mode == 8 || $urandom_range(0, 3) != 0;
   end
 
+  function automatic int carry_owner(longint addr, output int trial);
+    foreach (jobs[m]) begin
+      automatic longint base = record_addr(jobs[m].beam, jobs[m].pass, 0);
+      if (store_done[m] || tiles_sent(m) == 0) continue;
+      if (addr < base || addr >= base + 1024 * 256) continue;
+      trial = int'((addr - base) / 256);
+      if (trial >= 32 * jobs[m].first_tile && trial < 32 * (jobs[m].first_tile + tiles_sent(m)))
+        return m;
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n && cw_valid && cw_ready) begin
+    if (!rst_n) begin
+      record_beat = 0;
+    end else if (cw_valid && cw_ready) begin
       if (cw_beat != 3'(record_beat) || cw_last != (record_beat == 7)) begin
         $error("carry beat order: beat %0d last %0d at %0d", cw_beat, cw_last, record_beat);
         errors++;
@@ -743,20 +906,33 @@ module tb_back;
       record_beats[record_beat] = cw_data;
       record_beat = (record_beat + 1) % 8;
       if (cw_last) begin
-        automatic job_t j = jobs[store_job];
-        automatic int tile = j.first_tile + store_count / 32;
-        automatic int trial = 32 * tile + store_count % 32;
-        automatic longint addr = record_addr(j.beam, j.pass, trial);
-        if (longint'(cw_addr) != addr) begin
-          $error("carry address %h, want %h (job %0d trial %0d)", cw_addr, addr, store_job, trial);
+        automatic int trial;
+        automatic int m = carry_owner(longint'(cw_addr), trial);
+        if (m < 0) begin
+          $error("carry write to %h belongs to no job", cw_addr);
           errors++;
-        end
-        foreach (record_beats[b]) memory[addr*8+b] = record_beats[b];
-        store_count++;
-        if (store_count == 32 * tiles_searched(store_job)) begin
-          store_count = 0;
-          store_job++;
-          jobs_done_stored = store_job;
+        end else begin
+          automatic int index = trial - 32 * jobs[m].first_tile;
+          automatic int round_key = 4 * (trial / 32) + (trial % 32) / 8;
+          if (!next_store.exists(m)) next_store[m] = 0;
+          if (index < next_store[m] || (index != next_store[m] && (!killed(m) || index % 8 != 0))) begin
+            $error("carry write of job %0d trial %0d out of order", m, trial);
+            errors++;
+          end
+          if (killed(m)) begin
+            killed_writes++;
+            if (!round_cycle.exists(m) || !round_cycle[m].exists(round_key) ||
+                (kill_sent[m] && round_cycle[m][round_key] >= kill_cycle[m])) begin
+              $error("carry write of killed job %0d trial %0d", m, trial);
+              errors++;
+            end
+          end
+          next_store[m] = index + 1;
+          foreach (record_beats[b]) memory[longint'(cw_addr)*8+b] = record_beats[b];
+          last_writer[longint'(cw_addr)] = m;
+          if (!stored.exists(m)) stored[m] = 0;
+          stored[m]++;
+          if (!killed(m) && stored[m] == 32 * tiles_sent(m)) store_done[m] = 1;
         end
       end
     end
@@ -769,9 +945,6 @@ module tb_back;
   } record_t;
 
   record_t records[$];
-  event_t job_events[int][int][$];  // job, trial
-  bit job_cold[int];
-  bit job_mem_err[int];
   int jobs_summarized = 0;
   int storms_seen = 0;
   int capped_trials = 0;
@@ -784,10 +957,6 @@ module tb_back;
     return (k << pass) + phi;
   endfunction
 
-  function automatic int tiles_searched(int n);
-    return jobs[n].kill_tile >= 0 ? jobs[n].kill_tile - jobs[n].first_tile : jobs[n].tiles;
-  endfunction
-
   task automatic expect_job(int n);
     job_t j = jobs[n];
     event_t kept[int][$];
@@ -795,7 +964,7 @@ module tb_back;
     bit storm = 0;
     record_t r;
     int first_trial = 32 * j.first_tile;
-    int last_trial = 32 * (j.first_tile + j.tiles) - 1;
+    int last_trial = 32 * (j.first_tile + tiles_sent(n)) - 1;
     for (int t = first_trial; t <= last_trial; t++) begin
       event_t list[$];
       event_t none[$];
@@ -838,13 +1007,9 @@ module tb_back;
         errors++;
       end
     end
-    if (j.kill_tile >= 0) return;
+    if (killed(n)) return;
     if (survivors.size() > 32) storm = 1;
     while (survivors.size() > 32) void'(survivors.pop_back());
-    if (!j.any_live) begin
-      survivors.delete();
-      storm = 0;
-    end
     foreach (survivors[k]) begin
       event_t e = survivors[k];
       r.data = '0;
@@ -875,18 +1040,35 @@ module tb_back;
   endtask
 
   // COMPLETIONS
+  // Every job completes once, in job order: searched, skipped or killed.
   int jc_index = 0;
 
   always @(posedge clk) begin
     if (rst_n && jc_valid) begin
-      while (jc_index < jobs.size() && jobs[jc_index].kill_tile >= 0) jc_index++;
       if (jc_index >= jobs.size() || jc_tag != 4'(jobs[jc_index].tag)) begin
         $error("job completion tag %0d out of order", jc_tag);
         errors++;
+      end else begin
+        if (killed(jc_index) && !kill_sent[jc_index]) begin
+          $error("killed job %0d completed before its kill", jc_index);
+          errors++;
+        end
+        jc_seen[jc_index] = 1;
+        if (killed(jc_index)) store_done[jc_index] = 1;
+        if (!killed(jc_index) && jobs_summarized <= summaries_before(jc_index)) begin
+          $error("job %0d completed before its summary", jc_index);
+          errors++;
+        end
       end
       jc_index++;
     end
   end
+
+  function automatic int summaries_before(int n);
+    int count = 0;
+    for (int m = 0; m < n; m++) if (!killed(m)) count++;
+    return count;
+  endfunction
 
   // SHED MODEL
   int shed_blocks[int][$];  // by beam * 4 + pass
@@ -898,25 +1080,24 @@ module tb_back;
     return 0;
   endfunction
 
-  initial begin
-    wait (rst_n);
-    if (mode == 3) begin
-      for (int k = 0; k < 24; k++) begin
-        automatic int beam = $urandom_range(0, MAX_BEAMS - 1);
-        automatic int pass = $urandom_range(0, 3);
-        automatic int blk = $urandom_range(0, 5000);
-        repeat ($urandom_range(1, k % 4 == 0 ? 3 : 3000)) @(posedge clk);
-        sh_valid <= 1;
-        sh_beam <= 6'(beam);
-        sh_pass <= 2'(pass);
-        sh_blk <= 32'(blk);
-        shed_blocks[beam*4+pass].push_back(blk);
-        sheds_sent++;
-        @(posedge clk);
-        sh_valid <= 0;
-      end
+  task automatic gen_sheds(int my_epoch);
+    if (mode != 3) return;
+    for (int k = 0; k < 24; k++) begin
+      automatic int beam = $urandom_range(0, MAX_BEAMS - 1);
+      automatic int pass = $urandom_range(0, 3);
+      automatic int blk = $urandom_range(0, 5000);
+      repeat ($urandom_range(1, k % 4 == 0 ? 3 : 3000)) @(posedge clk);
+      if (epoch != my_epoch) return;
+      sh_valid <= 1;
+      sh_beam <= 6'(beam);
+      sh_pass <= 2'(pass);
+      sh_blk <= 32'(blk);
+      shed_blocks[beam*4+pass].push_back(blk);
+      sheds_sent++;
+      @(posedge clk);
+      sh_valid <= 0;
     end
-  end
+  endtask
 
   task automatic check_shed(logic [127:0] d);
     int k = int'(d[13:8]) * 4 + int'(d[15:14]);
@@ -938,9 +1119,15 @@ module tb_back;
   endtask
 
   // RECORD MONITOR
+  // Mode 2 stalls the output for 30,000 cycles and mode 7 for 100,000, many jobs long.
+  function automatic bit long_stall();
+    if (mode == 2) return $time > 40000 && $time < 100000;
+    if (mode == 7) return cycle > 3000 && cycle < 103000;
+    return 0;
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n) m_axis_cand_tready <= $urandom_range(0, 99) >= out_stall_pct &&
-        !(mode == 2 && $time > 40000 && $time < 100000);
+    if (rst_n) m_axis_cand_tready <= $urandom_range(0, 99) >= out_stall_pct && !long_stall();
   end
 
   always @(posedge clk) begin
@@ -965,39 +1152,125 @@ module tb_back;
     end
   end
 
-  function automatic int expected_summaries();
-    int count = 0;
-    foreach (jobs[n]) if (jobs[n].kill_tile < 0) count++;
-    return count;
+  // Back pressure reached the input during the long stall.
+  int input_stalled = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && long_stall() && l2_valid && !l2_ready) input_stalled++;
+  end
+
+  function automatic bit all_stored();
+    foreach (jobs[n]) begin
+      if (tiles_sent(n) != 0 && !store_done[n]) return 0;
+    end
+    return 1;
   endfunction
+
+  // RESET IN MID-TRAFFIC
+  // Everything the testbench holds is dropped with the reset and planned again.
+  task automatic restart();
+    rst_n <= 0;
+    repeat (2) @(posedge clk);
+    epoch++;
+    jobs.delete();
+    pulses.delete();
+    expected.delete();
+    trials.delete();
+    memory.delete();
+    last_writer.delete();
+    stored.delete();
+    next_store.delete();
+    store_done = '{default: 0};
+    jc_seen = '{default: 0};
+    kill_sent = '{default: 0};
+    kill_requested = '{default: 0};
+    kill_cycle.delete();
+    round_cycle.delete();
+    job_queue.delete();
+    kill_queue.delete();
+    carry_queue.delete();
+    series_queue.delete();
+    records.delete();
+    job_events.delete();
+    job_cold.delete();
+    job_mem_err.delete();
+    shed_blocks.delete();
+    jc_index = 0;
+    jobs_summarized = 0;
+    samples_seen = 0;
+    events_seen = 0;
+    cands_seen = 0;
+    storms_seen = 0;
+    plan();
+    start();
+    early_go <= 1;
+    @(posedge clk);
+    rst_n <= 1;
+    early_go <= 0;
+    @(posedge clk);
+  endtask
+
+  task automatic start();
+    automatic int my_epoch = epoch;
+    foreach (jobs[n]) job_queue.push_back(n);
+    fork
+      gen_carries(my_epoch);
+      gen_series(my_epoch);
+      gen_sheds(my_epoch);
+    join_none
+  endtask
 
   // RUN
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("MODE=%d", mode)) mode = 0;
     void'($urandom(seed));
-    bx_stall_pct = 20;
-    out_stall_pct = 30;
+    out_stall_pct = mode == 8 || mode == 7 ? 0 : 30;
     sh_valid = 0;
     cfg_mem_base = {8'h12, 20'($urandom), 12'h000};
     plan();
     repeat (5) @(posedge clk);
     rst_n <= 1;
+    @(posedge clk);
+    start();
+    if (mode == 6) begin
+      repeat (9000 + $urandom_range(0, 3000)) @(posedge clk);
+      $display("reset after %0d samples, %0d records", samples_seen, jobs_summarized + cands_seen);
+      restart();
+      if (!jd_valid || !l2_valid || !cr_valid) begin
+        $error("no transfer offered in the first cycle after reset");
+        errors++;
+      end
+    end
     fork
       begin
-        while (jobs_done_stored < jobs.size() || expected.size() != 0 ||
-               jobs_summarized < expected_summaries() || sheds_pending())
+        while (!all_stored() || expected.size() != 0 || records.size() != 0 ||
+               jc_index < jobs.size() || sheds_pending())
           @(posedge clk);
       end
       begin
-        repeat (400000) @(posedge clk);
-        $fatal(1, "watchdog: %0d jobs stored, %0d samples left", jobs_done_stored, expected.size());
+        repeat (mode == 7 ? 600000 : 400000) @(posedge clk);
+        $display("detrend state %0d active %0d tag %0d, l2 %0d/%0d tag %0d, cr %0d/%0d, jd %0d/%0d",
+                 u_detrend.state_reg, u_detrend.job_active_reg, u_detrend.job_tag_reg, l2_valid,
+                 l2_ready, l2_tag, cr_valid, cr_ready, jd_valid, jd_ready);
+        $fatal(1, "watchdog: %0d completions, %0d samples left, %0d records left", jc_index,
+               expected.size(), records.size());
       end
     join_any
     repeat (10) @(posedge clk);
-    $display("mode %0d: samples %0d, events %0d, candidates %0d, jobs %0d, storms %0d, capped trials %0d, sheds %0d/%0d, errors %0d",
+    if (mode == 7 && input_stalled == 0) begin
+      $error("the output stall never reached the input");
+      errors++;
+    end
+    if (mode == 8) begin
+      automatic int rounds = 0;
+      for (int n = 1; n < jobs.size(); n++) rounds += 4 * tiles_sent(n);
+      $display("throughput: %0.1f cycles per round of 1024 samples (%0d rounds)",
+               real'(last_take - first_take) / real'(rounds), rounds);
+    end
+    $display("mode %0d: samples %0d, events %0d, candidates %0d, jobs %0d, storms %0d, capped trials %0d, sheds %0d/%0d, killed writes %0d, errors %0d",
              mode, samples_seen, events_seen, cands_seen, jobs_summarized, storms_seen,
-             capped_trials, shed_records, sheds_sent, errors);
+             capped_trials, shed_records, sheds_sent, killed_writes, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
     $finish;

@@ -1,7 +1,11 @@
-TESTS += back back_storm back_flat back_kill_shed back_widths
+TESTS += back back_storm back_flat back_kill_shed back_widths back_kill_early back_reset back_out_stall back_rate
 QUICK_TESTS += back
 $(eval $(call sim_test,back,dv/unit/back/files.f,tb_back,+MODE=0))
 $(eval $(call sim_test,back_storm,dv/unit/back/files.f,tb_back,+MODE=1))
 $(eval $(call sim_test,back_flat,dv/unit/back/files.f,tb_back,+MODE=2))
 $(eval $(call sim_test,back_kill_shed,dv/unit/back/files.f,tb_back,+MODE=3))
 $(eval $(call sim_test,back_widths,dv/unit/back/files.f,tb_back,+MODE=4))
+$(eval $(call sim_test,back_kill_early,dv/unit/back/files.f,tb_back,+MODE=5))
+$(eval $(call sim_test,back_reset,dv/unit/back/files.f,tb_back,+MODE=6))
+$(eval $(call sim_test,back_out_stall,dv/unit/back/files.f,tb_back,+MODE=7))
+$(eval $(call sim_test,back_rate,dv/unit/back/files.f,tb_back,+MODE=8))

@@ -1,0 +1,377 @@
+// Record stream of the candidate unit: job records, summaries, SHED summaries and completions.
+`include "izs_defs.vh"
+
+module izs_cand_out #(
+    parameter MAX_BEAMS = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // FINISHED JOB
+    input wire                     hand_over,
+    input wire [   `IZS_TAG_W-1:0] hand_tag,
+    input wire [  `IZS_BEAM_W-1:0] hand_beam,
+    input wire [              1:0] hand_pass,
+    input wire [   `IZS_BLK_W-1:0] hand_blk,
+    input wire [  `IZS_LIVE_W-1:0] hand_live,
+    input wire [              7:0] hand_flags,
+    input wire                     hand_storm,
+    input wire [              5:0] hand_count,
+    input wire [`IZS_SAMPLE_W-1:0] hand_k0,
+
+    // TOP LIST READ
+    output wire                                    list_busy,
+    output wire [                             4:0] list_index,
+    input  wire [`IZS_SNR_W+10+`IZS_POS_W+4+1-1:0] list_entry,
+
+    // KILLED JOB
+    input  wire                  retire_valid,
+    output wire                  retire_ready,
+    input  wire [`IZS_TAG_W-1:0] retire_tag,
+
+    // SHED JOBS
+    input wire                   sh_valid,
+    input wire [`IZS_BEAM_W-1:0] sh_beam,
+    input wire [            1:0] sh_pass,
+    input wire [ `IZS_BLK_W-1:0] sh_blk,
+
+    // COMPLETION
+    output wire                  jc_valid,
+    output wire [`IZS_TAG_W-1:0] jc_tag,
+
+    // RECORD STREAM
+    output wire                  m_axis_cand_tvalid,
+    input  wire                  m_axis_cand_tready,
+    output wire [`IZS_REC_W-1:0] m_axis_cand_tdata,
+    output wire                  m_axis_cand_tlast,
+
+    // COUNTER EVENTS
+    output wire ev_cand,
+    output wire ev_storm,
+    output wire ev_job_done
+);
+
+  // WIDTHS
+  localparam SNR_W = `IZS_SNR_W;
+  localparam POS_W = `IZS_POS_W;
+  localparam TAG_W = `IZS_TAG_W;
+  localparam TOP_W = SNR_W + 10 + POS_W + 4 + 1;
+  localparam SHED_SLOTS = MAX_BEAMS * 4;
+  localparam SHED_IDX_W = $clog2(SHED_SLOTS);
+  localparam SAMPLE_W = `IZS_SAMPLE_W;
+
+  // NATIVE SAMPLE INDEX OF A BLOCK START
+  function [SAMPLE_W-1:0] block_k0;
+    input [2:0] beam;
+    input [1:0] pass;
+    input [`IZS_BLK_W-1:0] blk;
+    reg [2:0] phi;
+    reg [SAMPLE_W-1:0] c;
+    begin
+      phi = beam[2:0] & ((3'd1 << pass) - 3'd1);
+      c = {{(SAMPLE_W - 3) {1'b0}}, phi} << (4'd10 - {2'b00, pass});
+      block_k0 = {{(SAMPLE_W - `IZS_BLK_W - 10) {1'b0}}, blk, 10'd0} - c;
+    end
+  endfunction
+
+  function [SAMPLE_W-1:0] block_native;
+    input [2:0] beam;
+    input [1:0] pass;
+    input [SAMPLE_W-1:0] k0;
+    begin
+      block_native = (k0 << pass) | {{(SAMPLE_W - 3) {1'b0}}, beam[2:0] & ((3'd1 << pass) - 3'd1)};
+    end
+  endfunction
+
+  // STATES
+  localparam [2:0] OUT_IDLE = 3'd0;
+  localparam [2:0] OUT_REC = 3'd1;
+  localparam [2:0] OUT_SUM = 3'd2;
+  localparam [2:0] OUT_SHED_PICK = 3'd3;
+  localparam [2:0] OUT_SHED_READ = 3'd4;
+  localparam [2:0] OUT_SHED_LOAD = 3'd5;
+
+  localparam [1:0] KIND_CAND = 2'd0;
+  localparam [1:0] KIND_SUMMARY = 2'd1;
+  localparam [1:0] KIND_SHED = 2'd2;
+
+  reg [2:0] out_state_reg;
+  reg [1:0] out_kind_reg;
+  reg tvalid_reg;
+  reg summary_pending_reg;
+  reg rs_valid_reg;
+  wire out_free = !tvalid_reg || m_axis_cand_tready;
+  wire out_handshake = tvalid_reg && m_axis_cand_tready;
+  reg out_owned_reg;  // top list belongs to the output
+  reg [TAG_W-1:0] out_tag_reg;
+  reg [`IZS_BEAM_W-1:0] out_beam_reg;
+  reg [1:0] out_pass_reg;
+  reg [`IZS_BLK_W-1:0] out_blk_reg;
+  reg [`IZS_LIVE_W-1:0] out_live_reg;
+  reg [7:0] out_flags_reg;
+  reg [5:0] out_count_reg;
+  reg [SAMPLE_W-1:0] out_base_reg;
+  reg [5:0] out_index_reg;
+
+  assign list_busy  = out_owned_reg;
+  assign list_index = out_index_reg[4:0];
+
+  // RECORD REGISTER
+  reg [`IZS_REC_W-1:0] tdata_reg;
+  reg tlast_reg;
+
+  // Record stage: one list entry with its boxcar start offset
+  reg [TOP_W-1:0] rs_entry_reg;
+  reg [13:0] rs_offset_reg;
+
+  wire [POS_W-1:0] list_pos = list_entry[POS_W+4:5];
+  wire [3:0] list_width = list_entry[4:1];
+  wire [10:0] list_start = {1'b0, list_pos} - (11'd1 << list_width) + 11'd1;
+  wire [13:0] list_offset = {{3{list_start[10]}}, list_start} << out_pass_reg;
+
+  wire rs_move = rs_valid_reg && out_free && out_state_reg == OUT_REC;
+  wire rs_load = out_state_reg == OUT_REC && out_index_reg < out_count_reg &&
+      (!rs_valid_reg || rs_move);
+
+  wire unused_rs = ^rs_entry_reg[14:5];
+  wire [SAMPLE_W-1:0] rs_sample = out_base_reg + {{(SAMPLE_W - 14) {rs_offset_reg[13]}}, rs_offset_reg};
+
+  reg [`IZS_REC_W-1:0] cand_record;
+  reg [`IZS_REC_W-1:0] summary_record;
+
+  always @(*) begin
+    cand_record = {`IZS_REC_W{1'b0}};
+    cand_record[`IZS_FLAG_EDGE] = rs_entry_reg[0];
+    cand_record[`IZS_REC_BEAM] = out_beam_reg;
+    cand_record[`IZS_REC_PASS] = out_pass_reg;
+    cand_record[`IZS_REC_TRIAL] = rs_entry_reg[TOP_W-SNR_W-1-:10];
+    cand_record[`IZS_REC_WIDTH] = rs_entry_reg[4:1];
+    cand_record[`IZS_REC_SAMPLE] = rs_sample;
+    cand_record[`IZS_REC_SNR] = rs_entry_reg[TOP_W-1-:SNR_W];
+    cand_record[`IZS_REC_LIVE] = out_live_reg;
+
+    summary_record = {`IZS_REC_W{1'b0}};
+    summary_record[`IZS_REC_FLAGS] = out_flags_reg;
+    summary_record[`IZS_REC_BEAM] = out_beam_reg;
+    summary_record[`IZS_REC_PASS] = out_pass_reg;
+    summary_record[`IZS_REC_COUNT] = {10'd0, out_count_reg};
+    summary_record[`IZS_REC_SAMPLE] = out_base_reg;
+    summary_record[`IZS_REC_BLOCK] = out_blk_reg;
+    summary_record[`IZS_REC_LIVE] = out_live_reg;
+  end
+
+  // SHED COUNTERS
+  reg [15:0] shed_count_reg[0:SHED_SLOTS-1];
+  reg [`IZS_BLK_W-1:0] shed_first_reg[0:SHED_SLOTS-1];
+  reg [SHED_SLOTS-1:0] shed_pending_reg;
+  reg [SHED_IDX_W-1:0] shed_pick_reg;
+  reg [15:0] shed_count_cap_reg;
+  reg [`IZS_BLK_W-1:0] shed_first_cap_reg;
+  reg [SAMPLE_W-1:0] shed_k0_reg;
+
+  wire [SHED_IDX_W-1:0] sh_index = {sh_beam[SHED_IDX_W-3:0], sh_pass};
+  wire shed_capture = out_state_reg == OUT_SHED_READ;
+  wire sh_hits_capture = sh_valid && shed_capture && sh_index == shed_pick_reg;
+
+  reg [SHED_IDX_W-1:0] shed_first_set;
+  integer q;
+
+  always @(*) begin
+    shed_first_set = {SHED_IDX_W{1'b0}};
+    for (q = SHED_SLOTS - 1; q >= 0; q = q - 1) begin
+      if (shed_pending_reg[q]) begin
+        shed_first_set = q[SHED_IDX_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shed_pending_reg <= {SHED_SLOTS{1'b0}};
+    end else begin
+      if (shed_capture && !sh_hits_capture) begin
+        shed_pending_reg[shed_pick_reg] <= 1'b0;
+      end
+      if (sh_valid) begin
+        shed_pending_reg[sh_index] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sh_valid) begin
+      if (!shed_pending_reg[sh_index] || sh_hits_capture) begin
+        shed_count_reg[sh_index] <= 16'd1;
+        shed_first_reg[sh_index] <= sh_blk;
+      end else if (shed_count_reg[sh_index] != 16'hFFFF) begin
+        shed_count_reg[sh_index] <= shed_count_reg[sh_index] + 16'd1;
+      end
+    end
+    if (out_state_reg == OUT_SHED_PICK) begin
+      shed_pick_reg <= shed_first_set;
+    end
+    if (shed_capture) begin
+      shed_count_cap_reg <= shed_count_reg[shed_pick_reg];
+      shed_first_cap_reg <= shed_first_reg[shed_pick_reg];
+      shed_k0_reg <= block_k0(
+          shed_pick_reg[4:2], shed_pick_reg[1:0], shed_first_reg[shed_pick_reg]
+      );
+    end
+  end
+
+  wire [`IZS_BEAM_W-1:0] shed_beam = {
+    {(`IZS_BEAM_W - SHED_IDX_W + 2) {1'b0}}, shed_pick_reg[SHED_IDX_W-1:2]
+  };
+  wire [1:0] shed_pass = shed_pick_reg[1:0];
+
+  reg [`IZS_REC_W-1:0] shed_record;
+
+  always @(*) begin
+    shed_record = {`IZS_REC_W{1'b0}};
+    shed_record[`IZS_FLAG_SUMMARY] = 1'b1;
+    shed_record[`IZS_FLAG_SHED] = 1'b1;
+    shed_record[`IZS_REC_BEAM] = shed_beam;
+    shed_record[`IZS_REC_PASS] = shed_pass;
+    shed_record[`IZS_REC_COUNT] = shed_count_cap_reg;
+    shed_record[`IZS_REC_SAMPLE] = block_native(shed_beam[2:0], shed_pass, shed_k0_reg);
+    shed_record[`IZS_REC_BLOCK] = shed_first_cap_reg;
+  end
+
+  // OUTPUT SEQUENCE
+  wire summary_sent = out_handshake && out_kind_reg == KIND_SUMMARY;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_state_reg <= OUT_IDLE;
+      out_owned_reg <= 1'b0;
+      out_index_reg <= 6'd0;
+      rs_valid_reg  <= 1'b0;
+    end else begin
+      if (hand_over) begin
+        out_owned_reg <= 1'b1;
+      end
+      if (rs_load) begin
+        rs_valid_reg  <= 1'b1;
+        out_index_reg <= out_index_reg + 6'd1;
+      end else if (rs_move) begin
+        rs_valid_reg <= 1'b0;
+      end
+      case (out_state_reg)
+        OUT_IDLE: begin
+          out_index_reg <= 6'd0;
+          if (shed_pending_reg != {SHED_SLOTS{1'b0}}) begin
+            out_state_reg <= OUT_SHED_PICK;
+          end else if (out_owned_reg) begin
+            out_state_reg <= OUT_REC;
+          end
+        end
+        OUT_REC: begin
+          if (out_index_reg >= out_count_reg && !rs_valid_reg) begin
+            out_state_reg <= OUT_SUM;
+          end
+        end
+        OUT_SUM: begin
+          if (summary_sent) begin
+            out_state_reg <= OUT_IDLE;
+            out_owned_reg <= 1'b0;
+          end
+        end
+        OUT_SHED_PICK: out_state_reg <= OUT_SHED_READ;
+        OUT_SHED_READ: out_state_reg <= OUT_SHED_LOAD;
+        OUT_SHED_LOAD: if (out_free) out_state_reg <= OUT_IDLE;
+        default: out_state_reg <= OUT_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rs_load) begin
+      rs_entry_reg  <= list_entry;
+      rs_offset_reg <= list_offset;
+    end
+    if (hand_over) begin
+      out_tag_reg <= hand_tag;
+      out_beam_reg <= hand_beam;
+      out_pass_reg <= hand_pass;
+      out_blk_reg <= hand_blk;
+      out_live_reg <= hand_live;
+      out_count_reg <= hand_count;
+      out_flags_reg <= (hand_flags & 8'b0111_1000) | 8'b0000_0001 |
+          (hand_storm ? 8'b0000_0010 : 8'b0000_0000);
+      out_base_reg <= block_native(hand_beam[2:0], hand_pass, hand_k0);
+    end
+  end
+
+  // RECORD REGISTER UPDATE
+  wire load_cand = rs_move;
+  wire load_summary = out_state_reg == OUT_SUM && out_free && !summary_pending_reg;
+  wire load_shed = out_state_reg == OUT_SHED_LOAD && out_free;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      summary_pending_reg <= 1'b0;
+    end else if (load_summary) begin
+      summary_pending_reg <= 1'b1;
+    end else if (out_state_reg != OUT_SUM) begin
+      summary_pending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tvalid_reg   <= 1'b0;
+      tlast_reg    <= 1'b0;
+      out_kind_reg <= KIND_CAND;
+    end else if (out_free) begin
+      tvalid_reg <= load_cand || load_summary || load_shed;
+      tlast_reg <= load_summary || load_shed;
+      out_kind_reg <= load_summary ? KIND_SUMMARY : load_shed ? KIND_SHED : KIND_CAND;
+    end
+    if (out_free) begin
+      tdata_reg <= load_summary ? summary_record : load_shed ? shed_record : cand_record;
+    end
+  end
+
+  assign m_axis_cand_tvalid = tvalid_reg;
+  assign m_axis_cand_tdata = tdata_reg;
+  assign m_axis_cand_tlast = tlast_reg;
+
+  // COMPLETION
+  // A killed job retires in a cycle without a summary transfer, so one completion per cycle.
+  assign retire_ready = !summary_sent;
+
+  reg jc_valid_reg;
+  reg [TAG_W-1:0] jc_tag_reg;
+  reg ev_cand_reg;
+  reg ev_storm_reg;
+  reg ev_job_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jc_valid_reg    <= 1'b0;
+      ev_cand_reg     <= 1'b0;
+      ev_storm_reg    <= 1'b0;
+      ev_job_done_reg <= 1'b0;
+    end else begin
+      jc_valid_reg    <= summary_sent || retire_valid;
+      ev_cand_reg     <= out_handshake && out_kind_reg == KIND_CAND;
+      ev_storm_reg    <= summary_sent && tdata_reg[`IZS_FLAG_STORM];
+      ev_job_done_reg <= summary_sent;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (summary_sent) begin
+      jc_tag_reg <= out_tag_reg;
+    end else if (retire_valid) begin
+      jc_tag_reg <= retire_tag;
+    end
+  end
+
+  assign jc_valid = jc_valid_reg;
+  assign jc_tag = jc_tag_reg;
+  assign ev_cand = ev_cand_reg;
+  assign ev_storm = ev_storm_reg;
+  assign ev_job_done = ev_job_done_reg;
+
+endmodule
