@@ -27,11 +27,15 @@ module izs_sched_chk #(
     input logic        jd_ready,
     input logic [ 3:0] jd_tag,
     input logic [31:0] jd_blk,
+    input logic        jd_any_live,
+    input logic        jc_valid,
+    input logic [ 3:0] jc_tag,
     input logic        rf_valid,
     input logic [ 3:0] rf_tag,
     input logic        rf_last_tile,
     input logic        kill_valid,
-    input logic [ 3:0] kill_tag
+    input logic [ 3:0] kill_tag,
+    input logic [ 5:0] kill_tiles
 );
 
   localparam int BUFFERS = MAX_BEAMS * 16;
@@ -47,8 +51,17 @@ module izs_sched_chk #(
   a_jd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     jd_valid && !jd_ready |=> jd_valid && $stable(
-      {jd_tag, jd_blk}
+      {jd_tag, jd_blk, jd_any_live}
   ));
+
+  a_tile_after_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_valid |-> !jd_valid);
+
+  a_kill_after_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_valid && jd_valid |-> kill_tag != jd_tag);
+
+  a_kill_tiles_range :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_valid |-> kill_tiles <= 6'd32);
 
   a_tc_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -62,7 +75,11 @@ module izs_sched_chk #(
   int released[BUFFERS];
   bit killed[16];
   int last_fills[16];
+  bit tag_open[16];  // descriptor taken, job end not yet seen
+  bit tag_live[16];
+  int tag_tiles[16];
   bit tc_valid_prev;
+  bit jd_valid_prev;
 
   function automatic int buffer(logic [5:0] beam, logic [1:0] pass, logic [1:0] slot);
     return (int'(beam) * 4 + int'(pass)) * 4 + int'(slot);
@@ -78,9 +95,34 @@ module izs_sched_chk #(
       for (int t = 0; t < 16; t++) begin
         killed[t] = 1'b0;
         last_fills[t] = 0;
+        tag_open[t] = 1'b0;
+        tag_live[t] = 1'b0;
+        tag_tiles[t] = 0;
       end
       tc_valid_prev = 1'b0;
+      jd_valid_prev = 1'b0;
     end else begin
+      // TAG LIFETIME
+      if (jd_valid && jd_ready) begin
+        assert (!tag_open[jd_tag])
+        else $error("tag %0d reused before its job end", jd_tag);
+        tag_open[jd_tag] = 1'b1;
+        tag_live[jd_tag] = jd_any_live;
+      end
+      if (jd_valid && !jd_valid_prev) tag_tiles[jd_tag] = 0;
+      jd_valid_prev = jd_valid;
+      if (tc_valid && tc_ready) begin
+        assert (tag_open[tc_tag] && tag_live[tc_tag])
+        else $error("tile command for tag %0d without a searched job", tc_tag);
+        tag_tiles[tc_tag]++;
+      end
+      if (kill_valid) begin
+        assert (int'(kill_tiles) == tag_tiles[kill_tag])
+        else $error("kill of tag %0d counts %0d tiles, %0d accepted", kill_tag, kill_tiles,
+                    tag_tiles[kill_tag]);
+      end
+      if (jc_valid) tag_open[jc_tag] = 1'b0;
+
       if (tc_valid && !tc_valid_prev) begin
         killed[tc_tag] = 1'b0;
         last_fills[tc_tag] = 0;
@@ -154,9 +196,13 @@ bind izs_sched izs_sched_chk #(
     .jd_ready(jd_ready),
     .jd_tag(jd_tag),
     .jd_blk(jd_blk),
+    .jd_any_live(jd_any_live),
+    .jc_valid(jc_valid),
+    .jc_tag(jc_tag),
     .rf_valid(rf_valid),
     .rf_tag(rf_tag),
     .rf_last_tile(rf_last_tile),
     .kill_valid(kill_valid),
-    .kill_tag(kill_tag)
+    .kill_tag(kill_tag),
+    .kill_tiles(kill_tiles)
 );

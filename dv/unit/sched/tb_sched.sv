@@ -32,6 +32,12 @@ module tb_sched;
     int live;
     bit any_live;
     bit cold;
+    int tiles;  // tile commands accepted
+    int filled;  // tile fills seen
+    bit jd_taken;
+    bit kill_due;  // shed while started: a kill notice is owed
+    bit kill_seen;
+    bit jc_due;
   } job_t;
 
   typedef struct {
@@ -44,8 +50,6 @@ module tb_sched;
   } hist_t;
 
   typedef struct {
-    bit kill;
-    int tag;
     int beam;
     int pass;
     int blk;
@@ -116,6 +120,7 @@ module tb_sched;
   logic [31:0] sh_blk;
   logic kill_valid;
   logic [3:0] kill_tag;
+  logic [5:0] kill_tiles;
 
   izs_sched #(
       .MAX_BEAMS(MAX_BEAMS)
@@ -161,8 +166,6 @@ module tb_sched;
       .rf_valid(rf_valid),
       .rf_tag(rf_tag),
       .rf_last_tile(rf_last_tile),
-      .rerr_valid(1'b0),
-      .rerr_tag(4'd0),
       .jd_valid(jd_valid),
       .jd_ready(jd_ready),
       .jd_tag(jd_tag),
@@ -183,7 +186,8 @@ module tb_sched;
       .sh_pass(sh_pass),
       .sh_blk(sh_blk),
       .kill_valid(kill_valid),
-      .kill_tag(kill_tag)
+      .kill_tag(kill_tag),
+      .kill_tiles(kill_tiles)
   );
 
   // MODEL STATE
@@ -193,24 +197,33 @@ module tb_sched;
   longint cycle = 0;
   int epoch = 0;
   job_t jobs[$];  // every released job, release order
-  int next_dispatch = 0;  // index in jobs of the next job expected to dispatch
-  int cur_job = -1;  // job whose tiles are being offered
+  int next_dispatch = 0;  // index in jobs of the next job expected to start
+  int cur_job = -1;  // job whose descriptor or tiles are on offer
   int cur_tile = 0;
-  int killed_tiles = 0;
-  bit tc_valid_prev = 0;
+  int late_tiles = 0;  // tiles taken after the current job was shed
+  bit jd_valid_prev = 0;
   hist_t hist[STREAMS];
   bit cold_pending[STREAMS];
   shed_t shed_q[$];
   int sheds_seen = 0;
   int resets = 0;
   int kills_seen = 0;
+  int kills_zero = 0;
+  int kills_some = 0;
+  int skipped_seen = 0;
   int tiles_seen = 0;
   int jobs_done = 0;
+  int started = 0;
   bit freeze = 0;
+  bit tc_hold = 0;
+  int tc_budget = -1;  // tile commands still accepted while positive, -1 for no limit
   int tc_ready_pct = 100;
+  int any_live_pct = 85;
   int fill_lat = 20;
   int jc_lat = 40;
   bit cand_hold = 0;
+  bit jd_hold = 0;
+  bit tag_open[16];  // descriptor issued, job end not yet sent
 
   function automatic int sp(int beam, int pass);
     return beam * 4 + pass;
@@ -229,12 +242,13 @@ module tb_sched;
 
   function automatic void expect_shed(int i);
     shed_t s;
-    s.kill = jobs[i].state == J_DISPATCHED;
-    s.tag  = jobs[i].tag;
     s.beam = jobs[i].beam;
     s.pass = jobs[i].pass;
     s.blk  = jobs[i].blk;
-    if (s.kill) jobs[i].killed = 1;
+    if (jobs[i].state == J_DISPATCHED) begin
+      jobs[i].kill_due = 1;
+      jobs[i].killed   = 1;
+    end
     jobs[i].state = J_SHED;
     cold_pending[sp(s.beam, s.pass)] = 1;
     shed_q.push_back(s);
@@ -277,6 +291,12 @@ module tb_sched;
     j.live = live;
     j.any_live = any_live;
     j.cold = 0;
+    j.tiles = 0;
+    j.filled = 0;
+    j.jd_taken = 0;
+    j.kill_due = 0;
+    j.kill_seen = 0;
+    j.jc_due = 0;
     jobs.push_back(j);
     h.valid = 1;
     h.blk = blk;
@@ -309,8 +329,9 @@ module tb_sched;
   endfunction
 
   // EVENT DRIVER
-  task automatic send_event(bit kind, int beam, int pass, int blk, bit start_valid, int start_pos,
-                            bit start_cfg, int end_pos, bit wr_err);
+  task automatic send_event_live(bit kind, int beam, int pass, int blk, bit start_valid,
+                                 int start_pos, bit start_cfg, int end_pos, bit wr_err,
+                                 bit any_live);
     @(negedge clk);
     wb_valid = 1;
     wb_kind = kind;
@@ -323,15 +344,22 @@ module tb_sched;
     wb_end_pos = 10'(end_pos);
     wb_wr_err = wr_err;
     wb_snr_thr = 16'($urandom);
-    wb_live_count = 11'($urandom % 1025);
-    wb_any_live = $urandom % 2;
+    wb_live_count = any_live ? 11'(1 + $urandom % 1024) : 11'd0;
+    wb_any_live = any_live;
     while (!wb_ready) @(negedge clk);
     @(posedge clk);
     wb_valid <= 0;
   endtask
 
+  task automatic send_event(bit kind, int beam, int pass, int blk, bit start_valid, int start_pos,
+                            bit start_cfg, int end_pos, bit wr_err);
+    send_event_live(kind, beam, pass, blk, start_valid, start_pos, start_cfg, end_pos, wr_err,
+                    int'($urandom % 100) < any_live_pct);
+  endtask
+
   // OUTPUT MONITOR
-  // Order of model updates in one cycle: dispatch seen, block event, shed notice, fills, ends.
+  // Order of model updates in one cycle: job start seen, block event, shed and kill notices,
+  // fills, job ends.
   int fill_q_tag[$];
   int fill_q_last[$];
   longint fill_q_due[$];
@@ -339,67 +367,45 @@ module tb_sched;
   longint jc_q_due[$];
   int tag_job[16];
 
+  function automatic void schedule_jc(int i);
+    if (jobs[i].jc_due) return;
+    jobs[i].jc_due = 1;
+    jc_q_tag.push_back(jobs[i].tag);
+    jc_q_due.push_back(cycle + longint'(jc_lat));
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
 
-      // a new job is offered
-      if (tc_valid && !tc_valid_prev) begin
+      // a job starts with its descriptor
+      if (jd_valid && !jd_valid_prev) begin
         int i;
         i = next_dispatch;
         while (i < jobs.size() && jobs[i].state == J_SHED) i++;
         if (i >= jobs.size()) begin
-          $error("tile command with no released job");
+          $error("descriptor with no released job");
           errors++;
         end else begin
           int s;
+          job_t j;
           s = sp(jobs[i].beam, jobs[i].pass);
-          jobs[i].cold = cold_pending[s] || jobs[i].fresh;
-          cold_pending[s] = 0;
-          jobs[i].tag = int'(tc_tag);
-          jobs[i].state = J_DISPATCHED;
-          tag_job[int'(tc_tag)] = i;
+          jobs[i].cold = (cold_pending[s] || jobs[i].fresh) && jobs[i].any_live;
+          cold_pending[s] = !jobs[i].any_live;
+          if (tag_open[int'(jd_tag)]) begin
+            $error("tag %0d reused before its job end", jd_tag);
+            errors++;
+          end
+          tag_open[int'(jd_tag)] = 1;
+          jobs[i].tag = int'(jd_tag);
+          jobs[i].state = jobs[i].any_live ? J_DISPATCHED : J_FILLED;
+          if (!jobs[i].any_live) skipped_seen++;
+          tag_job[int'(jd_tag)] = i;
           next_dispatch = i + 1;
           cur_job = i;
           cur_tile = jobs[i].pass == 0 ? 0 : 16;
-          killed_tiles = 0;
-        end
-      end
-      tc_valid_prev = tc_valid;
-
-      // tile commands
-      if (tc_valid && tc_ready && cur_job >= 0) begin
-        job_t j;
-        j = jobs[cur_job];
-        tiles_seen++;
-        if (int'(tc_tag) != j.tag || int'(tc_beam) != j.beam || int'(tc_pass) != j.pass ||
-            int'(tc_blk) != j.blk || int'(tc_tile) != cur_tile || tc_slot_cur != 2'(j.blk) ||
-            tc_slot_prev != 2'(j.blk - 1) || int'(tc_vstart) != j.vstart ||
-            int'(tc_vend) != j.vend || tc_last_tile != (cur_tile == 31) || tc_cold != j.cold) begin
-          $error("tile %0d of job %0d.%0d.%0d wrong: tile %0d blk %0d last %0d cold %0d/%0d",
-                 cur_tile, j.beam, j.pass, j.blk, tc_tile, tc_blk, tc_last_tile, tc_cold, j.cold);
-          errors++;
-        end
-        if (j.killed) killed_tiles++;
-        if (killed_tiles > 1) begin
-          $error("tiles of a killed job still dispatched");
-          errors++;
-        end
-        cur_tile++;
-        fill_q_tag.push_back(int'(tc_tag));
-        fill_q_last.push_back(int'(tc_last_tile));
-        fill_q_due.push_back(cycle + longint'(fill_lat));
-      end
-
-      // descriptors
-      if (jd_valid && jd_ready) begin
-        int i;
-        i = tag_job[jd_tag];
-        if (i < 0) begin
-          $error("descriptor for tag %0d before its tiles", jd_tag);
-          errors++;
-        end else begin
-          job_t j;
+          late_tiles = 0;
+          started++;
           j = jobs[i];
           if (int'(jd_beam) != j.beam || int'(jd_pass) != j.pass || int'(jd_blk) != j.blk ||
               int'(jd_vstart) != j.vstart || int'(jd_vend) != j.vend ||
@@ -416,6 +422,51 @@ module tb_sched;
             errors++;
           end
         end
+      end
+      jd_valid_prev = jd_valid;
+
+      if (jd_valid && jd_ready && cur_job >= 0) begin
+        jobs[cur_job].jd_taken = 1;
+        if (!jobs[cur_job].any_live) schedule_jc(cur_job);
+      end
+
+      // tile commands
+      if (tc_valid && tc_ready) begin
+        if (cur_job < 0) begin
+          $error("tile command with no job");
+          errors++;
+        end else begin
+          job_t j;
+          j = jobs[cur_job];
+          tiles_seen++;
+          if (!j.any_live || !j.jd_taken || j.kill_seen) begin
+            $error("tile of job %0d.%0d.%0d: skipped %0d, descriptor taken %0d, killed %0d", j.beam,
+                   j.pass, j.blk, !j.any_live, j.jd_taken, j.kill_seen);
+            errors++;
+          end
+          if (int'(tc_tag) != j.tag || int'(tc_beam) != j.beam || int'(tc_pass) != j.pass ||
+              int'(tc_blk) != j.blk || int'(tc_tile) != cur_tile || tc_slot_cur != 2'(j.blk) ||
+              tc_slot_prev != 2'(j.blk - 1) || int'(tc_vstart) != j.vstart ||
+              int'(tc_vend) != j.vend || tc_last_tile != (cur_tile == 31) || tc_cold != j.cold) begin
+            $error("tile %0d of job %0d.%0d.%0d wrong: tile %0d blk %0d last %0d cold %0d/%0d",
+                   cur_tile, j.beam, j.pass, j.blk, tc_tile, tc_blk, tc_last_tile, tc_cold, j.cold);
+            errors++;
+          end
+          if (j.killed) late_tiles++;
+          if (late_tiles > 1) begin
+            $error("tiles of a killed job still dispatched");
+            errors++;
+          end
+          jobs[cur_job].tiles++;
+          cur_tile++;
+          fill_q_tag.push_back(int'(tc_tag));
+          fill_q_last.push_back(int'(tc_last_tile));
+          fill_q_due.push_back(cycle + longint'(fill_lat));
+        end
+      end
+      if (tc_valid && jd_valid) begin
+        $error("tile command offered beside a descriptor");
+        errors++;
       end
 
       // carry write errors
@@ -440,17 +491,15 @@ module tb_sched;
       // shed notices
       if (sh_valid) begin
         sheds_seen++;
-        if (kill_valid) kills_seen++;
         if (shed_q.size() == 0) begin
           $error("unexpected shed of %0d.%0d.%0d", sh_beam, sh_pass, sh_blk);
           errors++;
         end else begin
           shed_t s;
           s = shed_q.pop_front();
-          if (int'(sh_beam) != s.beam || int'(sh_pass) != s.pass || int'(sh_blk) != s.blk ||
-              kill_valid != s.kill || (s.kill && int'(kill_tag) != s.tag)) begin
-            $error("shed %0d.%0d.%0d kill %0d.%0d, expected %0d.%0d.%0d kill %0d.%0d", sh_beam,
-                   sh_pass, sh_blk, kill_valid, kill_tag, s.beam, s.pass, s.blk, s.kill, s.tag);
+          if (int'(sh_beam) != s.beam || int'(sh_pass) != s.pass || int'(sh_blk) != s.blk) begin
+            $error("shed %0d.%0d.%0d, expected %0d.%0d.%0d", sh_beam, sh_pass, sh_blk, s.beam,
+                   s.pass, s.blk);
             errors++;
           end
         end
@@ -460,22 +509,45 @@ module tb_sched;
         errors++;
       end
 
+      // kill notices: the count is every tile command of the job that was accepted
+      if (kill_valid) begin
+        int i;
+        i = tag_job[kill_tag];
+        kills_seen++;
+        if (i < 0 || !jobs[i].kill_due || jobs[i].kill_seen) begin
+          $error("unexpected kill of tag %0d", kill_tag);
+          errors++;
+        end else begin
+          jobs[i].kill_seen = 1;
+          if (int'(kill_tiles) != jobs[i].tiles) begin
+            $error("kill of %0d.%0d.%0d counts %0d tiles, %0d were accepted", jobs[i].beam,
+                   jobs[i].pass, jobs[i].blk, kill_tiles, jobs[i].tiles);
+            errors++;
+          end
+          if (jobs[i].tiles == 0) kills_zero++;
+          else kills_some++;
+          if (jobs[i].filled == jobs[i].tiles) schedule_jc(i);
+        end
+      end
+
       // fills
-      if (rf_valid && rf_last_tile) begin
+      if (rf_valid) begin
         int i;
         i = tag_job[rf_tag];
-        if (jobs[i].state == J_DISPATCHED) begin
+        jobs[i].filled++;
+        if (rf_last_tile && jobs[i].state == J_DISPATCHED) begin
           jobs[i].state = J_FILLED;
-          jc_q_tag.push_back(int'(rf_tag));
-          jc_q_due.push_back(cycle + longint'(jc_lat));
+          schedule_jc(i);
         end
+        if (jobs[i].kill_seen && jobs[i].filled == jobs[i].tiles) schedule_jc(i);
       end
 
       // job ends
       if (jc_valid) begin
         int i;
         i = tag_job[jc_tag];
-        jobs[i].state = J_DONE;
+        if (jobs[i].state != J_SHED) jobs[i].state = J_DONE;
+        tag_open[int'(jc_tag)] = 0;
         jobs_done++;
       end
     end
@@ -489,8 +561,9 @@ module tb_sched;
       jc_valid <= 0;
       jd_ready <= 0;
     end else begin
-      tc_ready <= !freeze && int'($urandom % 100) < tc_ready_pct;
-      jd_ready <= $urandom % 4 != 0;
+      if (tc_valid && tc_ready && tc_budget > 0) tc_budget--;
+      tc_ready <= !freeze && !tc_hold && tc_budget != 0 && int'($urandom % 100) < tc_ready_pct;
+      jd_ready <= !jd_hold && $urandom % 4 != 0;
       rf_valid <= 0;
       if (fill_q_tag.size() > 0 && fill_q_due[0] <= cycle) begin
         rf_valid <= 1;
@@ -501,10 +574,6 @@ module tb_sched;
         void'(fill_q_due.pop_front());
       end
       jc_valid <= 0;
-      while (jc_q_tag.size() > 0 && jobs[tag_job[jc_q_tag[0]]].killed) begin
-        void'(jc_q_tag.pop_front());
-        void'(jc_q_due.pop_front());
-      end
       if (!freeze && !cand_hold && jc_q_tag.size() > 0 && jc_q_due[0] <= cycle) begin
         jc_valid <= 1;
         jc_tag   <= 4'(jc_q_tag[0]);
@@ -571,14 +640,17 @@ module tb_sched;
     jobs.delete();
     next_dispatch = 0;
     cur_job = -1;
-    tc_valid_prev = 0;
+    jd_valid_prev = 0;
     shed_q.delete();
     fill_q_tag.delete();
     fill_q_last.delete();
     fill_q_due.delete();
     jc_q_tag.delete();
     jc_q_due.delete();
-    for (int i = 0; i < 16; i++) tag_job[i] = -1;
+    for (int i = 0; i < 16; i++) begin
+      tag_job[i]  = -1;
+      tag_open[i] = 0;
+    end
     for (int i = 0; i < STREAMS; i++) begin
       hist[i].valid = 0;
       cold_pending[i] = 0;
@@ -609,7 +681,10 @@ module tb_sched;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "flow";
     void'($urandom(seed));
-    for (int i = 0; i < 16; i++) tag_job[i] = -1;
+    for (int i = 0; i < 16; i++) begin
+      tag_job[i]  = -1;
+      tag_open[i] = 0;
+    end
     for (int i = 0; i < STREAMS; i++) begin
       s_blk[i] = $urandom % 6;
       s_live[i] = 0;
@@ -666,6 +741,79 @@ module tb_sched;
             end
             if (r == 2) mid_reset();
             repeat (3000) @(posedge clk);
+          end
+        end else if (scenario == "amend") begin
+          // skipped job, kills with no tile and with some tiles taken, tags held until job end
+          int started_before;
+          fill_lat = 30;
+          jc_lat = 50;
+          any_live_pct = 100;
+
+          // a skipped job between two searched ones: no tiles, and the job after it starts cold
+          send_event_live(`IZS_WB_OPEN, 1, 0, 10, 0, 0, 0, 0, 0, 1);
+          send_event_live(`IZS_WB_DONE, 1, 0, 10, 1, 37, 0, 1023, 0, 1);
+          wait_idle(50000);
+          send_event_live(`IZS_WB_OPEN, 1, 0, 11, 0, 0, 0, 0, 0, 1);
+          send_event_live(`IZS_WB_DONE, 1, 0, 11, 0, 0, 0, 1023, 0, 0);
+          wait_idle(50000);
+          send_event_live(`IZS_WB_OPEN, 1, 0, 12, 0, 0, 0, 0, 0, 1);
+          send_event_live(`IZS_WB_DONE, 1, 0, 12, 0, 0, 0, 1023, 0, 1);
+          wait_idle(50000);
+          if (skipped_seen != 1) begin
+            $error("skipped job not started once: %0d", skipped_seen);
+            errors++;
+          end
+
+          // kill while the descriptor is still on offer: no tile accepted
+          jd_hold = 1;
+          send_event_live(`IZS_WB_OPEN, 2, 0, 20, 0, 0, 0, 0, 0, 1);
+          send_event_live(`IZS_WB_DONE, 2, 0, 20, 1, 5, 0, 1023, 0, 1);
+          while (!jd_valid) @(posedge clk);
+          for (int m = 21; m <= 23; m++) send_event_live(`IZS_WB_OPEN, 2, 0, m, 0, 0, 0, 0, 0, 1);
+          repeat (50) @(posedge clk);
+          jd_hold = 0;
+          for (int m = 21; m <= 23; m++)
+            send_event_live(`IZS_WB_DONE, 2, 0, m, 0, 0, 0, 1023, 0, 1);
+          wait_idle(100000);
+
+          // kill after five tiles were taken and a sixth is on offer
+          tc_budget = 5;
+          send_event_live(`IZS_WB_OPEN, 2, 1, 30, 0, 0, 0, 0, 0, 1);
+          send_event_live(`IZS_WB_DONE, 2, 1, 30, 1, 9, 0, 1023, 0, 1);
+          while (tc_budget != 0) @(posedge clk);
+          repeat (20) @(posedge clk);
+          for (int m = 31; m <= 33; m++) send_event_live(`IZS_WB_OPEN, 2, 1, m, 0, 0, 0, 0, 0, 1);
+          repeat (50) @(posedge clk);
+          tc_budget = -1;
+          for (int m = 31; m <= 33; m++)
+            send_event_live(`IZS_WB_DONE, 2, 1, m, 0, 0, 0, 1023, 0, 1);
+          wait_idle(100000);
+          if (kills_zero != 1 || kills_some != 1) begin
+            $error("kills with no tile %0d and with tiles %0d, one each expected", kills_zero,
+                   kills_some);
+            errors++;
+          end
+
+          // twenty jobs while no job end comes back: sixteen start, the rest wait for a tag
+          cand_hold = 1;
+          any_live_pct = 70;
+          started_before = started;
+          for (int b = 3; b < 8; b++) begin
+            for (int p = 0; p < 4; p++) begin
+              send_event(`IZS_WB_OPEN, b, p, 50, 0, 0, 0, 0, 0);
+              send_event(`IZS_WB_DONE, b, p, 50, 1, 3, 1, 1023, 0);
+            end
+          end
+          repeat (8000) @(posedge clk);
+          if (started - started_before != 16) begin
+            $error("%0d jobs started while every tag waited for its job end", started - started_before);
+            errors++;
+          end
+          cand_hold = 0;
+          wait_idle(200000);
+          if (started - started_before != 20) begin
+            $error("%0d of 20 jobs started after the job ends came back", started - started_before);
+            errors++;
           end
         end else if (scenario == "hard") begin
           // the back end stalls, so the writer catches up with held buffers
@@ -740,11 +888,25 @@ module tb_sched;
         errors++;
       end
     end
+    foreach (jobs[i]) begin
+      if (jobs[i].kill_due && !jobs[i].kill_seen) begin
+        $error("job %0d.%0d.%0d shed while running got no kill notice", jobs[i].beam,
+               jobs[i].pass, jobs[i].blk);
+        errors++;
+      end
+    end
+    foreach (tag_open[t]) begin
+      if (tag_open[t]) begin
+        $error("tag %0d never ended", t);
+        errors++;
+      end
+    end
     if (scenario == "reset" && resets == 0) begin
       $error("no reset in mid-traffic");
       errors++;
     end
-    if ((scenario == "flow" || scenario == "reset") && sheds_seen != 0) begin
+    if ((scenario == "flow" || scenario == "reset") && sheds_seen != 0 ||
+        scenario == "amend" && sheds_seen != 2) begin
       $error("%0d sheds in a flow that keeps up", sheds_seen);
       errors++;
     end
@@ -752,8 +914,9 @@ module tb_sched;
       $error("scenario %s shed nothing", scenario);
       errors++;
     end
-    $display("sched %s: %0d jobs, %0d done, %0d tiles, %0d sheds, %0d kills, %0d cycles", scenario,
-             jobs.size(), jobs_done, tiles_seen, sheds_seen, kills_seen, cycle);
+    $display("sched %s: %0d jobs, %0d done, %0d skipped, %0d tiles, %0d sheds, %0d kills, %0d cycles",
+             scenario, jobs.size(), jobs_done, skipped_seen, tiles_seen, sheds_seen, kills_seen,
+             cycle);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
