@@ -179,11 +179,13 @@ module izs_wdma #(
 
   reg [STREAMS-1:0] busy_reg;
   wire ev_room;
+  wire [PACK_AW-1:0] read_addr;
   wire pack_write_want = in_valid && !in_close && !busy_reg[in_bp] && (!in_event || ev_room);
   wire pack_read_want;
   reg pack_turn_read_reg;
-  wire pack_write = pack_write_want && !(pack_read_want && pack_turn_read_reg);
-  wire pack_read = pack_read_want && !pack_write;
+  wire bank_clash = pack_write_want && pack_read_want && in_pack_addr[0] == read_addr[0];
+  wire pack_write = pack_write_want && !(bank_clash && pack_turn_read_reg);
+  wire pack_read = pack_read_want && !(bank_clash && !pack_turn_read_reg);
   wire close_take = in_valid && in_close && !busy_reg[in_bp] && ev_room;
 
   assign in_ready = pack_write || close_take;
@@ -191,7 +193,7 @@ module izs_wdma #(
   always @(posedge clk) begin
     if (!rst_n) begin
       pack_turn_read_reg <= 1'b0;
-    end else if (pack_write_want && pack_read_want) begin
+    end else if (bank_clash) begin
       pack_turn_read_reg <= !pack_turn_read_reg;
     end
   end
@@ -225,19 +227,45 @@ module izs_wdma #(
   wire unused_sev_level = ^sev_level;
 
   // PACKING BUFFER
-  wire [PACK_AW-1:0] read_addr;
-  wire [DATA_W-1:0] pack_rdata;
+  // The two halves of a row sit in separate banks, so a burst read, which alternates halves,
+  // and a tree1 write meet in one bank at most every other cycle.
+  wire [DATA_W-1:0] pack_rdata_even;
+  wire [DATA_W-1:0] pack_rdata_odd;
+  reg read_bank_reg;
+  wire write_even = pack_write && !in_pack_addr[0];
+  wire write_odd = pack_write && in_pack_addr[0];
+  wire read_even = pack_read && !read_addr[0];
+  wire read_odd = pack_read && read_addr[0];
+  wire [DATA_W-1:0] pack_rdata = read_bank_reg ? pack_rdata_odd : pack_rdata_even;
+
+  always @(posedge clk) begin
+    if (pack_read) begin
+      read_bank_reg <= read_addr[0];
+    end
+  end
 
   izs_ram_sp #(
       .WIDTH(DATA_W),
-      .DEPTH(PACK_DEPTH)
-  ) u_pack_ram (
+      .DEPTH(PACK_DEPTH / 2)
+  ) u_pack_even (
       .clk(clk),
-      .en(pack_write || pack_read),
-      .we(pack_write),
-      .addr(pack_write ? in_pack_addr : read_addr),
+      .en(write_even || read_even),
+      .we(write_even),
+      .addr(write_even ? in_pack_addr[PACK_AW-1:1] : read_addr[PACK_AW-1:1]),
       .wdata(in_data),
-      .rdata(pack_rdata)
+      .rdata(pack_rdata_even)
+  );
+
+  izs_ram_sp #(
+      .WIDTH(DATA_W),
+      .DEPTH(PACK_DEPTH / 2)
+  ) u_pack_odd (
+      .clk(clk),
+      .en(write_odd || read_odd),
+      .we(write_odd),
+      .addr(write_odd ? in_pack_addr[PACK_AW-1:1] : read_addr[PACK_AW-1:1]),
+      .wdata(in_data),
+      .rdata(pack_rdata_odd)
   );
 
   // CONTROL

@@ -215,6 +215,10 @@ module tb_wdma;
   bit random_mode = 0;
   int errors = 0;
   longint cycle = 0;
+  bit rate_mode = 0;
+  int w_ready_rate = 100;
+  longint offered = 0;  // cycles with a beat on offer
+  longint taken = 0;
   int t1_gap_pct = 0;
   int wb_ready_pct = 100;
   int n_carry = 0;
@@ -461,6 +465,8 @@ module tb_wdma;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
+      if (t1_valid) offered++;
+      if (t1_valid && t1_ready) taken++;
       if (awvalid && awready) begin
         aw_q.push_back(awaddr);
         aw_len_q.push_back(int'(awlen) + 1);
@@ -577,7 +583,10 @@ module tb_wdma;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if ($test$plusargs("RANDOM")) random_mode = 1;
     if ($test$plusargs("RESET")) reset_mid = 1;
+    if ($test$plusargs("RATE")) rate_mode = 1;
+    if (!$value$plusargs("W_READY=%d", w_ready_rate)) w_ready_rate = 100;
     void'($urandom(seed));
+    if (rate_mode) u_mem.w_ready_pct = w_ready_rate;
     if (random_mode) begin
       t1_gap_pct = 30;
       wb_ready_pct = 80;
@@ -593,7 +602,13 @@ module tb_wdma;
     @(posedge clk);
     fork
       begin
-        if (!random_mode) begin
+        if (rate_mode) begin
+          // every beam in pass 0 with beats offered back to back
+          for (int b = 0; b < MAX_BEAMS; b++) begin
+            add_stream(b, 0, 0);
+            start_episode(b, 1000, 2000);
+          end
+        end else if (!random_mode) begin
           add_stream(5, 0, 0);
           add_stream(3, 1, 7);
           add_stream(0, 3, 2);
@@ -619,6 +634,7 @@ module tb_wdma;
             start_episode(i, pos, 1 + $urandom % 60);
           end else if (!random_mode) begin
             for (int k = 0; k < streams.size(); k++) step(k);
+            if (rate_mode && rounds == 60) break;
           end else begin
             step(i);
           end
@@ -672,6 +688,13 @@ module tb_wdma;
       errors++;
     end
     if (u_mem.protocol_errors != 0) errors++;
+    $display("wdma: tree1 beats accepted on %0d of %0d offered cycles (%0.3f per cycle)", taken,
+             offered, real'(taken) / real'(offered));
+    // A pass-0 tree of tree1 gives 64 beats in 160 cycles.
+    if (rate_mode && w_ready_rate == 100 && real'(taken) / real'(offered) < 0.4) begin
+      $error("writer takes fewer beats per cycle than tree1 gives");
+      errors++;
+    end
     $display(
         "wdma: %0d beats, %0d bursts, %0d OPEN, %0d DONE, %0d carry records, %0d write errors, %0d cycles",
         beats_sent, u_mem.wr_bursts, open_events, done_events, carry_sent, wr_err_b, cycle);

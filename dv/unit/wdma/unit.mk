@@ -3,3 +3,6 @@ QUICK_TESTS += wdma_random
 $(eval $(call sim_test,wdma_basic,dv/unit/wdma/files.f,tb_wdma,))
 $(eval $(call sim_test,wdma_random,dv/unit/wdma/files.f,tb_wdma,+RANDOM))
 $(eval $(call sim_test,wdma_reset,dv/unit/wdma/files.f,tb_wdma,+RANDOM +RESET))
+TESTS += wdma_rate wdma_rate_bp
+$(eval $(call sim_test,wdma_rate,dv/unit/wdma/files.f,tb_wdma,+RATE))
+$(eval $(call sim_test,wdma_rate_bp,dv/unit/wdma/files.f,tb_wdma,+RATE +W_READY=70))
