@@ -86,3 +86,9 @@ vtest:
 
 clean:
 	rm -rf $(BUILD)
+
+# MUTANTS
+# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the tree.
+.PHONY: mutants
+mutants:
+	python3 scripts/run_mutants.py --root $(BUILD)/mutants --seed $(SEED)

@@ -1,0 +1,95 @@
+#!/usr/bin/env python3
+"""Runs the mutant table: each row is applied to a copy of the tree and run against its test.
+
+The mutants are deliberate test bugs and never enter the product. A row is killed when
+its test fails on the mutated copy. A row whose copy does not build, or whose line no
+longer holds the old text, is reported as an error of the table, never as a kill.
+Only rows of units listed in the enabled file run; a survivor fails the run unless the
+waiver file names it with a reason.
+"""
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+
+def load_rows(path):
+    with open(path) as handle:
+        lines = [line.rstrip("\n").split("\t") for line in handle if line.strip() and not line.startswith("#")]
+    header, rows = lines[0], lines[1:]
+    return [dict(zip(header, row)) for row in rows]
+
+
+def load_set(path):
+    if not os.path.exists(path):
+        return {}
+    result = {}
+    with open(path) as handle:
+        for line in handle:
+            if line.strip() and not line.startswith("#"):
+                key, _, reason = line.strip().partition(" ")
+                result[key] = reason.strip()
+    return result
+
+
+def run_row(row, root, seed):
+    work = os.path.join(root, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        text = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(text) or text[index].strip() != row["old"]:
+        return row["id"], "line gone"
+    indent = text[index][: len(text[index]) - len(text[index].lstrip())]
+    text[index] = indent + row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(text)
+    build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/izs_top.f", "--top-module", "izs_top"],
+                           cwd=work, capture_output=True, text=True)
+    if build.returncode != 0:
+        return row["id"], "does not build"
+    test = subprocess.run(["make", "--no-print-directory", f"test-{row['test']}", "BUILD=build", f"SEED={seed}"],
+                          cwd=work, capture_output=True, text=True)
+    return row["id"], "survived" if test.returncode == 0 else "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
+    parser.add_argument("--root", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--seed", default="1")
+    args = parser.parse_args()
+
+    rows = load_rows(args.table)
+    enabled = load_set(args.enabled)
+    waivers = load_set(args.waivers)
+    chosen = [row for row in rows if row["test"] in enabled]
+    skipped = len(rows) - len(chosen)
+    os.makedirs(args.root, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = dict(pool.map(lambda row: run_row(row, args.root, args.seed), chosen))
+
+    failures = 0
+    for row in chosen:
+        outcome = results[row["id"]]
+        note = ""
+        if outcome == "survived" and row["id"] in waivers:
+            note = f" (waived: {waivers[row['id']]})"
+        elif outcome != "killed":
+            failures += 1
+        print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['test']}\t{outcome}{note}")
+    killed = sum(1 for outcome in results.values() if outcome == "killed")
+    print(f"{killed} killed, {len(chosen) - killed} not killed, {skipped} rows of units not yet enabled")
+    print(f"{len(chosen) - failures} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
