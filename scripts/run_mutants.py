@@ -65,12 +65,18 @@ def main():
     parser.add_argument("--root", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--seed", default="1")
+    parser.add_argument("--only", nargs="*", help="run just these mutant ids")
+    parser.add_argument("--test", help="run the chosen rows against this test instead of their own")
     args = parser.parse_args()
 
     rows = load_rows(args.table)
     enabled = load_set(args.enabled)
     waivers = load_set(args.waivers)
     chosen = [row for row in rows if row["test"] in enabled]
+    if args.only:
+        chosen = [row for row in rows if row["id"] in args.only]
+    if args.test:
+        chosen = [dict(row, test=args.test) for row in chosen]
     skipped = len(rows) - len(chosen)
     os.makedirs(args.root, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
