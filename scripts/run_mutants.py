@@ -43,7 +43,11 @@ def run_row(row, root, seed):
         text = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(text) or text[index].strip() != row["old"]:
-        return row["id"], "line gone"
+        # A line that moved is found again by its text, if that text is unique in the file.
+        matches = [number for number, line in enumerate(text) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return row["id"], "line gone"
+        index = matches[0]
     indent = text[index][: len(text[index]) - len(text[index].lstrip())]
     text[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
