@@ -623,8 +623,15 @@ module izs_wdma #(
 
   // BUSY FLAGS
   // A stream's packing slots stay locked from its group end until the flush has read them.
+  // The set vector is decoded under its enable, because a shift by the idle beat's unknown
+  // stream would spread X into every flag.
   reg  [STREAMS-1:0] busy_clear;
+  reg  [STREAMS-1:0] busy_set;
   always @* begin
+    busy_set = {STREAMS{1'b0}};
+    if (in_ready && in_group_end) begin
+      busy_set[in_bp] = 1'b1;
+    end
     busy_clear = {STREAMS{1'b0}};
     if (clear_valid) begin
       busy_clear[{clear_beam[BW-1:0], clear_pass}] = 1'b1;
@@ -638,8 +645,7 @@ module izs_wdma #(
     if (!rst_n) begin
       busy_reg <= {STREAMS{1'b0}};
     end else begin
-      busy_reg <= (busy_reg & ~busy_clear) |
-          ({{(STREAMS - 1) {1'b0}}, in_ready && in_group_end} << in_bp);
+      busy_reg <= (busy_reg & ~busy_clear) | busy_set;
     end
   end
 

@@ -2,7 +2,8 @@
 module izs_wdma_chk #(
     parameter int PACK_DEPTH = 1280,
     parameter int PACK_AW = 11,
-    parameter int EVENT_W = 92
+    parameter int EVENT_W = 92,
+    parameter int STREAMS = 32
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -29,8 +30,20 @@ module izs_wdma_chk #(
     input logic               pack_write,
     input logic               pack_read,
     input logic [PACK_AW-1:0] pack_write_addr,
-    input logic [PACK_AW-1:0] pack_read_addr
+    input logic [PACK_AW-1:0] pack_read_addr,
+    input logic               t1_ready,
+    input logic               cwerr_valid,
+    input logic               ev_wr_err,
+    input logic [STREAMS-1:0] busy_flags
 );
+
+  // KNOWN CONTROL
+  // Control outputs and the stream flags must be known out of reset, even from an unknown start.
+  a_known :
+  assert property (@(posedge clk) rst_n |-> !$isunknown(
+      {t1_ready, wb_valid, cw_ready, cwerr_valid, ev_wr_err, m_axi_awvalid, m_axi_wvalid,
+       m_axi_bready, busy_flags}
+  ));
 
   // WRITE ADDRESS CHANNEL
   a_aw_stable :
@@ -136,7 +149,8 @@ endmodule
 bind izs_wdma izs_wdma_chk #(
     .PACK_DEPTH(PACK_DEPTH),
     .PACK_AW(PACK_AW),
-    .EVENT_W(EVENT_W)
+    .EVENT_W(EVENT_W),
+    .STREAMS(STREAMS)
 ) u_wdma_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -163,5 +177,9 @@ bind izs_wdma izs_wdma_chk #(
     .pack_write(pack_write),
     .pack_read(pack_read),
     .pack_write_addr(in_pack_addr),
-    .pack_read_addr(read_addr)
+    .pack_read_addr(read_addr),
+    .t1_ready(t1_ready),
+    .cwerr_valid(cwerr_valid),
+    .ev_wr_err(ev_wr_err),
+    .busy_flags(busy_reg)
 );

@@ -222,6 +222,8 @@ module tb_wdma;
   int t1_gap_pct = 0;
   int wb_ready_pct = 100;
   int n_carry = 0;
+  bit x_idle = 0;
+  bit wb_hold = 0;
 
   stream_t streams[$];
   block_t done_q[MAX_BEAMS][4][$];
@@ -270,6 +272,34 @@ module tb_wdma;
     while (!t1_ready) @(negedge clk);
     @(posedge clk);
     t1_valid <= 0;
+    if (x_idle) t1_unknown();
+  endtask
+
+  // UNKNOWN PAYLOAD
+  // With +XIDLE every payload is X while its valid is low, as an upstream unit leaving reset
+  // from an unknown state drives it.
+  task automatic t1_unknown();
+    t1_beam <= 'x;
+    t1_pass <= 'x;
+    t1_blk <= 'x;
+    t1_pos <= 'x;
+    t1_trial <= 'x;
+    t1_half <= 'x;
+    t1_data <= 'x;
+    t1_last <= 'x;
+    t1_start <= 'x;
+    t1_start_cfg <= 'x;
+    t1_close <= 'x;
+    t1_close_any <= 'x;
+    t1_snr_thr <= 'x;
+    t1_live_count <= 'x;
+  endtask
+
+  task automatic cw_unknown();
+    cw_addr <= 'x;
+    cw_beat <= 'x;
+    cw_data <= 'x;
+    cw_last <= 'x;
   endtask
 
   task automatic send_sample(int index, bit start, bit start_cfg);
@@ -413,6 +443,7 @@ module tb_wdma;
       while (!cw_ready) @(negedge clk);
       @(posedge clk);
       cw_valid <= 0;
+      if (x_idle) cw_unknown();
     end
     carry_sent++;
   endtask
@@ -565,7 +596,8 @@ module tb_wdma;
           end
         end
       end
-      wb_ready <= int'($urandom % 100) < wb_ready_pct;
+      // +WB_HOLD: events are refused for 3,900 of every 4,000 cycles, so both event queues fill
+      wb_ready <= int'($urandom % 100) < wb_ready_pct && (!wb_hold || cycle % 4000 >= 3900);
     end
   end
 
@@ -585,7 +617,13 @@ module tb_wdma;
     if ($test$plusargs("RESET")) reset_mid = 1;
     if ($test$plusargs("RATE")) rate_mode = 1;
     if (!$value$plusargs("W_READY=%d", w_ready_rate)) w_ready_rate = 100;
+    if ($test$plusargs("XIDLE")) x_idle = 1;
+    if ($test$plusargs("WB_HOLD")) wb_hold = 1;
     void'($urandom(seed));
+    if (x_idle) begin
+      t1_unknown();
+      cw_unknown();
+    end
     if (rate_mode) u_mem.w_ready_pct = w_ready_rate;
     if (random_mode) begin
       t1_gap_pct = 30;

@@ -6,3 +6,7 @@ $(eval $(call sim_test,wdma_reset,dv/unit/wdma/files.f,tb_wdma,+RANDOM +RESET))
 TESTS += wdma_rate wdma_rate_bp
 $(eval $(call sim_test,wdma_rate,dv/unit/wdma/files.f,tb_wdma,+RATE))
 $(eval $(call sim_test,wdma_rate_bp,dv/unit/wdma/files.f,tb_wdma,+RATE +W_READY=70))
+TESTS += wdma_xstart
+$(eval $(call sim_test,wdma_xstart,dv/unit/wdma/files.f,tb_wdma,+RANDOM +XIDLE))
+TESTS += wdma_wb_hold
+$(eval $(call sim_test,wdma_wb_hold,dv/unit/wdma/files.f,tb_wdma,+RANDOM +WB_HOLD))
