@@ -288,8 +288,27 @@ module tb_rdma;
   endfunction
 
   // COMMAND DRIVER
+  // With +XIDLE the command payload is X while tc_valid is low, as the scheduler leaving reset
+  // from an unknown state drives it.
   cmd_t pending_q[$];
+  bit x_idle = 0;
+
+  task automatic tc_unknown();
+    tc_tag <= 'x;
+    tc_beam <= 'x;
+    tc_pass <= 'x;
+    tc_blk <= 'x;
+    tc_tile <= 'x;
+    tc_slot_prev <= 'x;
+    tc_slot_cur <= 'x;
+    tc_vstart <= 'x;
+    tc_vend <= 'x;
+    tc_last_tile <= 'x;
+    tc_cold <= 'x;
+  endtask
+
   initial begin
+    x_idle = $test$plusargs("XIDLE");
     tc_valid = 0;
     tc_tag = 0;
     tc_beam = 0;
@@ -302,6 +321,7 @@ module tb_rdma;
     tc_vend = 0;
     tc_last_tile = 0;
     tc_cold = 0;
+    if (x_idle) tc_unknown();
   end
 
   // Commands are offered through reset too, so one is taken in the first cycle after it.
@@ -320,6 +340,7 @@ module tb_rdma;
         carry_q.push_back(pending_q[0]);
         pending_q.pop_front();
         tc_valid <= 0;
+        if (x_idle) tc_unknown();
       end
       if (!tc_valid || tc_ready) begin
         if (pending_q.size() > 0 && int'($urandom % 100) >= tc_gap_pct) begin

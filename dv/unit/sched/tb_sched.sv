@@ -194,6 +194,7 @@ module tb_sched;
   int seed = 1;
   string scenario = "flow";
   int errors = 0;
+  bit x_idle = 0;
   longint cycle = 0;
   int epoch = 0;
   job_t jobs[$];  // every released job, release order
@@ -349,6 +350,25 @@ module tb_sched;
     while (!wb_ready) @(negedge clk);
     @(posedge clk);
     wb_valid <= 0;
+    if (x_idle) wb_unknown();
+  endtask
+
+  // UNKNOWN PAYLOAD
+  // With +XIDLE every payload is X while its valid is low, as a neighbour leaving reset from an
+  // unknown state drives it.
+  task automatic wb_unknown();
+    wb_kind <= 'x;
+    wb_beam <= 'x;
+    wb_pass <= 'x;
+    wb_blk <= 'x;
+    wb_start_valid <= 'x;
+    wb_start_pos <= 'x;
+    wb_start_cfg <= 'x;
+    wb_end_pos <= 'x;
+    wb_live_count <= 'x;
+    wb_any_live <= 'x;
+    wb_wr_err <= 'x;
+    wb_snr_thr <= 'x;
   endtask
 
   task automatic send_event(bit kind, int beam, int pass, int blk, bit start_valid, int start_pos,
@@ -565,6 +585,10 @@ module tb_sched;
       tc_ready <= !freeze && !tc_hold && tc_budget != 0 && int'($urandom % 100) < tc_ready_pct;
       jd_ready <= !jd_hold && $urandom % 4 != 0;
       rf_valid <= 0;
+      if (x_idle) begin
+        rf_tag <= 'x;
+        rf_last_tile <= 'x;
+      end
       if (fill_q_tag.size() > 0 && fill_q_due[0] <= cycle) begin
         rf_valid <= 1;
         rf_tag <= 4'(fill_q_tag[0]);
@@ -574,6 +598,7 @@ module tb_sched;
         void'(fill_q_due.pop_front());
       end
       jc_valid <= 0;
+      if (x_idle) jc_tag <= 'x;
       if (!freeze && !cand_hold && jc_q_tag.size() > 0 && jc_q_due[0] <= cycle) begin
         jc_valid <= 1;
         jc_tag   <= 4'(jc_q_tag[0]);
@@ -680,7 +705,16 @@ module tb_sched;
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "flow";
+    if ($test$plusargs("XIDLE")) x_idle = 1;
     void'($urandom(seed));
+    if (x_idle) begin
+      wb_unknown();
+      cwerr_beam <= 'x;
+      cwerr_pass <= 'x;
+      rf_tag <= 'x;
+      rf_last_tile <= 'x;
+      jc_tag <= 'x;
+    end
     for (int i = 0; i < 16; i++) begin
       tag_job[i]  = -1;
       tag_open[i] = 0;
@@ -722,6 +756,10 @@ module tb_sched;
                 cwerr_pass  = 2'(k);
                 @(negedge clk);
                 cwerr_valid = 0;
+                if (x_idle) begin
+                  cwerr_beam = 'x;
+                  cwerr_pass = 'x;
+                end
               end
             end
             repeat (3000) @(posedge clk);
@@ -813,6 +851,34 @@ module tb_sched;
           wait_idle(200000);
           if (started - started_before != 20) begin
             $error("%0d of 20 jobs started after the job ends came back", started - started_before);
+            errors++;
+          end
+        end else if (scenario == "stale") begin
+          // A finished job's tag still names the job slot and generation of a queued job sixteen
+          // blocks later. A skipped job starts in between, and the queued job is then hard shed:
+          // the shed must not reach the finished job's tag.
+          fill_lat = 30;
+          jc_lat = 50;
+          for (int m = 0; m < 15; m++) begin
+            send_event_live(`IZS_WB_OPEN, 4, 0, m, 0, 0, 0, 0, 0, 1);
+            send_event_live(`IZS_WB_DONE, 4, 0, m, m == 0, 12, 0, 1023, 0, 1);
+            wait_idle(50000);
+          end
+          jd_hold = 1;
+          send_event_live(`IZS_WB_OPEN, 4, 0, 15, 0, 0, 0, 0, 0, 1);
+          send_event_live(`IZS_WB_DONE, 4, 0, 15, 0, 0, 0, 1023, 0, 0);
+          while (!jd_valid) @(posedge clk);
+          send_event_live(`IZS_WB_OPEN, 4, 0, 16, 0, 0, 0, 0, 0, 1);
+          send_event_live(`IZS_WB_DONE, 4, 0, 16, 0, 0, 0, 1023, 0, 1);
+          for (int m = 17; m <= 20; m++) send_event_live(`IZS_WB_OPEN, 4, 0, m, 0, 0, 0, 0, 0, 1);
+          repeat (50) @(posedge clk);
+          jd_hold = 0;
+          for (int m = 17; m <= 20; m++)
+            send_event_live(`IZS_WB_DONE, 4, 0, m, 0, 0, 0, 1023, 0, 1);
+          wait_idle(100000);
+          if (skipped_seen != 1 || sheds_seen == 0) begin
+            $error("skipped %0d and sheds %0d: one skip and a shed expected", skipped_seen,
+                   sheds_seen);
             errors++;
           end
         end else if (scenario == "hard") begin
