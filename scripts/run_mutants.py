@@ -96,7 +96,7 @@ def main():
             failures += 1
         print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['test']}\t{outcome}{note}")
     killed = sum(1 for outcome in results.values() if outcome == "killed")
-    print(f"{killed} killed, {len(chosen) - killed} not killed, {skipped} rows of units not yet enabled")
+    print(f"{killed} killed, {len(chosen) - killed} not killed, {skipped} rows not run (unit not yet enabled, or not chosen)")
     print(f"{len(chosen) - failures} passed, {failures} failed")
     return 1 if failures else 0
 
