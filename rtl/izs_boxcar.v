@@ -464,7 +464,7 @@ module izs_boxcar #(
   reg [`IZS_ADDR_W-1:0] store_addr_reg;
 
   assign dt_cw_ready = store_state && !sending_own && (cw_ready || dt_cw_drop);
-  assign cw_valid = store_state && !dt_cw_drop && (sending_own || dt_cw_valid);
+  assign cw_valid = store_state && !dt_cw_drop && (sending_own || dt_cw_valid) && rst_n;
   assign cw_addr = sending_own ? store_addr_reg : dt_cw_addr;
   assign cw_beat = sending_own ? own_beat_reg : {1'b0, dt_cw_beat};
   assign cw_data = sending_own ?

@@ -100,8 +100,11 @@ module izs_cand_out #(
   reg tvalid_reg;
   reg summary_pending_reg;
   reg rs_valid_reg;
-  wire out_free = !tvalid_reg || m_axis_cand_tready;
-  wire out_handshake = tvalid_reg && m_axis_cand_tready;
+
+  // Gate the offer with reset, since the register clears only after the first reset cycle.
+  wire out_offer = tvalid_reg && rst_n;
+  wire out_free = !out_offer || m_axis_cand_tready;
+  wire out_handshake = out_offer && m_axis_cand_tready;
   reg out_owned_reg;  // top list belongs to the output
   reg [TAG_W-1:0] out_tag_reg;
   reg [`IZS_BEAM_W-1:0] out_beam_reg;
@@ -332,7 +335,7 @@ module izs_cand_out #(
     end
   end
 
-  assign m_axis_cand_tvalid = tvalid_reg;
+  assign m_axis_cand_tvalid = out_offer;
   assign m_axis_cand_tdata = tdata_reg;
   assign m_axis_cand_tlast = tlast_reg;
 
@@ -368,7 +371,7 @@ module izs_cand_out #(
     end
   end
 
-  assign jc_valid = jc_valid_reg;
+  assign jc_valid = jc_valid_reg && rst_n;
   assign jc_tag = jc_tag_reg;
   assign ev_cand = ev_cand_reg;
   assign ev_storm = ev_storm_reg;

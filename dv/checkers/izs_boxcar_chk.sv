@@ -36,6 +36,10 @@ module izs_boxcar_chk (
   ))
   else $error("%m: carry write beat changed while stalled");
 
+  assert_cw_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !cw_valid)
+  else $error("%m: carry write offered with rst_n low");
+
   assert_cw_last :
   assert property (@(posedge clk) disable iff (!rst_n) cw_valid |-> cw_last == (cw_beat == 3'd7))
   else $error("%m: carry write last flag off beat 7");

@@ -14,7 +14,9 @@ module izs_cand_chk (
     input logic bx_ready,
     input logic jc_valid,
     input logic [`IZS_LANES-1:0] lane_conf_empty,
-    input logic step
+    input logic step,
+    input logic hand_over,
+    input logic job_active
 );
 
   wire handshake = tvalid && tready;
@@ -33,6 +35,20 @@ module izs_cand_chk (
   assert_last_on_summary :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> tlast == summary)
   else $error("%m: TLAST off a summary record");
+
+  // RESET
+  // No disable iff here, because these rules hold during reset.
+  assert_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !tvalid)
+  else $error("%m: TVALID high with rst_n low");
+
+  assert_no_completion_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !jc_valid)
+  else $error("%m: job completion with rst_n low");
+
+  assert_idle_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !tvalid)
+  else $error("%m: TVALID high in the first cycle after reset");
 
   // RECORD GROUPS
   int unsigned group_count;
@@ -71,6 +87,12 @@ module izs_cand_chk (
       (tdata[`IZS_REC_SNR] == prev_snr && tdata[`IZS_REC_TRIAL] >= prev_trial))
   else $error("%m: records out of order");
 
+  // JOB HAND-OVER
+  // The job state is loaded at job start, so reset values of the job registers never reach a summary.
+  assert_hand_over_active :
+  assert property (@(posedge clk) disable iff (!rst_n) hand_over |-> job_active)
+  else $error("%m: summary handed over without a running job");
+
   // PEAK DRAIN
   assert_step_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n) step |-> &lane_conf_empty)
@@ -96,5 +118,7 @@ bind izs_cand izs_cand_chk u_izs_cand_chk (
     .bx_ready(bx_ready),
     .jc_valid(jc_valid),
     .lane_conf_empty(lane_conf_empty),
-    .step(step)
+    .step(step),
+    .hand_over(hand_over),
+    .job_active(job_active_reg)
 );

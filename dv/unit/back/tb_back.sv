@@ -112,7 +112,8 @@ module tb_back;
   logic [31:0] sh_blk;
   logic jc_valid;
   logic [3:0] jc_tag;
-  logic m_axis_cand_tvalid, m_axis_cand_tready, m_axis_cand_tlast;
+  logic m_axis_cand_tvalid, m_axis_cand_tlast;
+  logic m_axis_cand_tready = 1;
   logic [127:0] m_axis_cand_tdata;
   logic ev_cand, ev_storm, ev_job_done;
 
@@ -454,7 +455,7 @@ module tb_back;
       j.kill_tiles = -1;
       j.kill_after = -1;
       case (mode)
-        0, 6: begin
+        0, 6, 9: begin
           if (n == 4) j.err_tile = j.first_tile;
           if (n == 5) j.err_record = 9;
           if (n == 3) j.vend = 1900;
@@ -1126,8 +1127,35 @@ module tb_back;
     return 0;
   endfunction
 
+  // Mode 9 enters a reset while a stalled record is on offer, and raises TREADY with it.
+  bit reset_armed = 0;
+  bit reset_fired = 0;
+
   always @(posedge clk) begin
-    if (rst_n) m_axis_cand_tready <= $urandom_range(0, 99) >= out_stall_pct && !long_stall();
+    if (reset_armed && !reset_fired && rst_n && m_axis_cand_tvalid && !m_axis_cand_tready) begin
+      m_axis_cand_tready <= 1;
+      reset_fired <= 1;
+    end else if (rst_n) begin
+      m_axis_cand_tready <= $urandom_range(0, 99) >= out_stall_pct && !long_stall();
+    end
+  end
+
+  // RESET MONITOR
+  // Outgoing valids are low in every cycle with rst_n low, whatever the state.
+  int reset_ready_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (m_axis_cand_tvalid !== 1'b0) begin
+        $error("TVALID %b with rst_n low", m_axis_cand_tvalid);
+        errors++;
+      end
+      if (jc_valid !== 1'b0 || cw_valid !== 1'b0) begin
+        $error("jc_valid %b, cw_valid %b with rst_n low", jc_valid, cw_valid);
+        errors++;
+      end
+      if (m_axis_cand_tready === 1'b1) reset_ready_cycles++;
+    end
   end
 
   always @(posedge clk) begin
@@ -1233,6 +1261,19 @@ module tb_back;
     rst_n <= 1;
     @(posedge clk);
     start();
+    if (mode == 9) begin
+      repeat (2000 + $urandom_range(0, 6000)) @(posedge clk);
+      reset_armed = 1;
+      wait (reset_fired || cycle > 300000);
+      if (!reset_fired) $fatal(1, "no stalled record offered before the reset");
+      $display("reset with a record on offer at cycle %0d, %0d records", cycle,
+               jobs_summarized + cands_seen);
+      restart();
+      if (reset_ready_cycles < 3) begin
+        $error("TREADY high in %0d reset cycles only", reset_ready_cycles);
+        errors++;
+      end
+    end
     if (mode == 6) begin
       repeat (9000 + $urandom_range(0, 3000)) @(posedge clk);
       $display("reset after %0d samples, %0d records", samples_seen, jobs_summarized + cands_seen);

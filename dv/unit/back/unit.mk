@@ -1,5 +1,6 @@
-TESTS += back back_storm back_flat back_kill_shed back_widths back_kill_early back_reset back_out_stall back_rate
+TESTS += back back_storm back_flat back_kill_shed back_widths back_kill_early back_reset back_out_stall back_rate back_reset_offer
 QUICK_TESTS += back
+BACK_STATE := $(call sim_random_state,izs_detrend izs_boxcar izs_cand)
 $(eval $(call sim_test,back,dv/unit/back/files.f,tb_back,+MODE=0))
 $(eval $(call sim_test,back_storm,dv/unit/back/files.f,tb_back,+MODE=1))
 $(eval $(call sim_test,back_flat,dv/unit/back/files.f,tb_back,+MODE=2))
@@ -9,3 +10,4 @@ $(eval $(call sim_test,back_kill_early,dv/unit/back/files.f,tb_back,+MODE=5))
 $(eval $(call sim_test,back_reset,dv/unit/back/files.f,tb_back,+MODE=6))
 $(eval $(call sim_test,back_out_stall,dv/unit/back/files.f,tb_back,+MODE=7))
 $(eval $(call sim_test,back_rate,dv/unit/back/files.f,tb_back,+MODE=8))
+$(eval $(call sim_test,back_reset_offer,dv/unit/back/files.f,tb_back,$(BACK_STATE) +MODE=9))
