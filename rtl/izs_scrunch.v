@@ -83,7 +83,8 @@ module izs_scrunch #(
 
   // PER-BEAM FLAGS
   // Samples of pass p are tracked from their first native constituent: have (every constituent
-  // arrived), begins (a data start at the first constituent) and mixed (a start after it).
+  // arrived with the pass enabled), begins (a data start at the first constituent) and mixed (a
+  // start after it).
   reg [3:1] have_reg[0:MAX_BEAMS-1];
   reg [3:1] begins_reg[0:MAX_BEAMS-1];
   reg [3:1] mixed_reg[0:MAX_BEAMS-1];
@@ -112,7 +113,9 @@ module izs_scrunch #(
   wire [3:1] complete = {phase == 3'd7, phase[1:0] == 2'd3, phase[0]};
   wire [3:1] store = {phase == 3'd3, phase[1:0] == 2'd1, !phase[0]};
 
-  wire [3:1] have_now = have_reg[beam_reg] | first;
+  // Clear have on every spectrum of a disabled pass, so the sample that straddles the enable is
+  // never sent. Its data start of type start then moves on to the next sample.
+  wire [3:1] have_now = (have_reg[beam_reg] | first) & pass_en_reg[3:1];
   wire [3:1] begins_now = first & start_in_reg[3:1] | ~first & begins_reg[beam_reg];
   wire [3:1] mixed_now = ~first & (mixed_reg[beam_reg] | start_in_reg[3:1]);
   wire [3:0] carry_now = carry_reg[beam_reg];

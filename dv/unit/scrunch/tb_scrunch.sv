@@ -105,6 +105,7 @@ module tb_scrunch;
   // MODEL STATE
   int native_item[MAX_BEAMS][8];  // item of native n, by n mod 8
   int since_clear[MAX_BEAMS][4];
+  int since_enable[MAX_BEAMS][4];  // spectra in a row with the pass enabled
   bit pending[MAX_BEAMS][4];
   bit pending_cfg[MAX_BEAMS][4];  // every start merged into the pending one is a configuration start
   bit sent[MAX_BEAMS][4];
@@ -158,6 +159,14 @@ module tb_scrunch;
       if (after_reset) expected_after.push_back(e);
       else expected.push_back(e);
     end
+    if (first_due[beam][p]) begin
+      if (k != first_want[beam][p] || !start || start_cfg || nodata) begin
+        $error("model: beam %0d pass %0d first sample %0d start %0b/%0b, want sample %0d with a start",
+               beam, p, k, start, start_cfg, first_want[beam][p]);
+        errors++;
+      end
+      first_due[beam][p] = 1'b0;
+    end
     sent[beam][p] = 1'b1;
     last_mark[beam][p] = kc;
     sent_spectra[p]++;
@@ -170,12 +179,16 @@ module tb_scrunch;
     native_item[beam][n%8] = item;
     for (int p = 0; p < 4; p++) since_clear[beam][p]++;
     for (int p = 0; p < 4; p++) begin
+      since_enable[beam][p] = item_pass_en[item][p] ? since_enable[beam][p] + 1 : 0;
+    end
+    for (int p = 0; p < 4; p++) begin
       int size = 1 << p;
       int phi = beam % size;
       if ((n - phi) % size == size - 1) begin
         longint f = n - size + 1;
         longint k = (f - phi) / size;
-        bit exists = since_clear[beam][p] >= size;
+        // A pass sample exists only if the pass was enabled at each of its natives.
+        bit exists = since_clear[beam][p] >= size && since_enable[beam][p] >= size;
         bit mixed = 1'b0;
         bit mixed_cfg = 1'b1;
         bit start;
@@ -345,6 +358,58 @@ module tb_scrunch;
     end
   endtask
 
+  // PASS ENABLE CASE
+  // Passes enabled at native frame F start at k0 = ceil((F - phi) / 2^p), the first pass sample
+  // wholly at or after F. The model's first sample of each such pass is checked against k0.
+  bit first_due[MAX_BEAMS][4];
+  longint first_want[MAX_BEAMS][4];
+
+  task automatic expect_first(int beams, longint frame, bit [3:0] passes);
+    for (int b = 0; b < beams; b++) begin
+      for (int p = 0; p < 4; p++) begin
+        if (passes[p]) begin
+          longint size = 1 << p;
+          longint phi = b % size;
+          first_due[b][p]  = 1'b1;
+          first_want[b][p] = (frame - phi + size - 1) / size;
+        end
+      end
+    end
+  endtask
+
+  // RUN with pass 0 only, passes 1 to 3 enabled at a block boundary, passes 2 and 3 disabled
+  // and enabled again later, then STOP.
+  task automatic add_enable_run(longint first, int frames, int beams);
+    longint enable_at = (first + 1023) / 1024 * 1024;
+    longint disable_at = enable_at + 40;
+    longint again_at = enable_at + 72;
+    for (int b = 0; b < beams; b++) begin
+      beam_pass_en[b] = 4'b0001;
+      new_live_pattern(b);
+    end
+    expect_first(beams, enable_at, 4'b1110);
+    for (longint n = first; n < first + frames; n++) begin
+      for (int b = 0; b < beams; b++) begin
+        bit [3:0] start = n == first ? 4'hF : 4'h0;
+        if (n == enable_at) begin
+          beam_pass_en[b] = 4'b1111;
+          start = 4'b1110;
+        end
+        if (n == disable_at) begin
+          add_close(b, 4'b1100);
+          beam_pass_en[b] = 4'b0011;
+        end
+        if (n == again_at) begin
+          beam_pass_en[b] = 4'b1111;
+          start = 4'b1100;
+        end
+        add_spectrum(b, n, start, 4'd0);
+      end
+      if (n == again_at) expect_first(beams, again_at, 4'b1100);
+    end
+    for (int b = 0; b < beams; b++) add_close(b, 4'hF);
+  endtask
+
   // DRIVER
   int gap_percent;
   int stall_percent;
@@ -425,6 +490,7 @@ module tb_scrunch;
   // SEQUENCE
   int seed;
   int beams;
+  bit enable_case;
   int reset_item;
   int lost_beats;
   longint first_segment_cycles;
@@ -449,32 +515,51 @@ module tb_scrunch;
     void'($urandom(seed));
     if (!$value$plusargs("BEAMS=%d", beams)) beams = 2;
     beams = beams < 4 ? 4 : beams > MAX_BEAMS ? MAX_BEAMS : beams;
+    enable_case = $test$plusargs("ENABLE_CASE");
     for (int b = 0; b < MAX_BEAMS; b++) begin
       for (int p = 0; p < 4; p++) begin
         since_clear[b][p] = 0;
+        since_enable[b][p] = 0;
         pending[b][p] = 1'b0;
         sent[b][p] = 1'b0;
+        first_due[b][p] = 1'b0;
       end
       beam_pass_en[b] = 4'hF;
       beam_dec_sum[b] = 3'($urandom);
       beam_active[b]  = 1'b0;
     end
 
-    // Runs across a block boundary, from zero, and high in the 48-bit index.
-    add_run(48'd5 * 1024 - 37, 60, beams);
-    add_run(0, 30, beams);
-    // A reset in mid-traffic follows; the model starts again from empty state after it.
-    reset_item  = n_items;
-    after_reset = 1'b1;
-    for (int b = 0; b < MAX_BEAMS; b++) begin
-      for (int p = 0; p < 4; p++) begin
-        since_clear[b][p] = 0;
-        pending[b][p] = 1'b0;
-        sent[b][p] = 1'b0;
+    if (enable_case) begin
+      // Every beam phase of pass 3, with the pass enable in mid sample.
+      add_enable_run(48'd1024 - 20, 110, MAX_BEAMS);
+      reset_item  = n_items;
+      after_reset = 1'b1;
+      for (int b = 0; b < MAX_BEAMS; b++) begin
+        for (int p = 0; p < 4; p++) begin
+          if (first_due[b][p]) begin
+            $error("model: beam %0d pass %0d sent no sample after its enable", b, p);
+            errors++;
+          end
+        end
       end
+    end else begin
+      // Runs across a block boundary, from zero, and high in the 48-bit index.
+      add_run(48'd5 * 1024 - 37, 60, beams);
+      add_run(0, 30, beams);
+      // A reset in mid-traffic follows; the model starts again from empty state after it.
+      reset_item  = n_items;
+      after_reset = 1'b1;
+      for (int b = 0; b < MAX_BEAMS; b++) begin
+        for (int p = 0; p < 4; p++) begin
+          since_clear[b][p] = 0;
+          since_enable[b][p] = 0;
+          pending[b][p] = 1'b0;
+          sent[b][p] = 1'b0;
+        end
+      end
+      add_run(48'hFFFF_FFFF_FF00 - 13, 40, beams);
+      add_run(48'd7 * 8192 - 30, 30, beams);
     end
-    add_run(48'hFFFF_FFFF_FF00 - 13, 40, beams);
-    add_run(48'd7 * 8192 - 30, 30, beams);
 
     spectra_in = 0;
     watchdog_limit = 700 * longint'(n_items) + 20000;
@@ -489,7 +574,8 @@ module tb_scrunch;
         end
       end
       begin
-        while (expected.size() > 20000) @(posedge clk);
+        // The pass enable case checks every beat, so it resets only after the last one.
+        while (expected.size() > (enable_case ? 0 : 20000)) @(posedge clk);
         abort = 1'b1;
       end
     join
@@ -514,7 +600,7 @@ module tb_scrunch;
         "items %0d, spectra per pass %0d %0d %0d %0d, no-data %0d, configuration starts %0d (%0d handed on), beats %0d, %0d lost to the reset, errors %0d",
         n_items, sent_spectra[0], sent_spectra[1], sent_spectra[2], sent_spectra[3],
         nodata_spectra, cfg_start_spectra, handed_cfg_spectra, out_count, lost_beats, errors);
-    if (cfg_start_spectra == 0 || handed_cfg_spectra == 0) begin
+    if (!enable_case && (cfg_start_spectra == 0 || handed_cfg_spectra == 0)) begin
       $error("no configuration start, or none handed on from a mixed sample");
       errors++;
     end

@@ -1,4 +1,5 @@
-TESTS += scrunch_basic scrunch_random
-QUICK_TESTS += scrunch_basic
+TESTS += scrunch_basic scrunch_random scrunch_pass_enable
+QUICK_TESTS += scrunch_basic scrunch_pass_enable
 $(eval $(call sim_test,scrunch_basic,dv/unit/scrunch/files.f,tb_scrunch,+GAP=0 +STALL=0))
 $(eval $(call sim_test,scrunch_random,dv/unit/scrunch/files.f,tb_scrunch,+GAP=25 +STALL=40))
+$(eval $(call sim_test,scrunch_pass_enable,dv/unit/scrunch/files.f,tb_scrunch,+ENABLE_CASE +GAP=10 +STALL=20))
