@@ -852,17 +852,20 @@ module tb_ingest;
   endtask
 
   // Variant 0 removes a beam and disables pass 1 with new tables and CTRL. Variant 1 adds a
-  // beam, enables passes 1 and 2, disables pass 0 and changes one beam's mask only.
+  // beam, enables passes 1 and 2, disables pass 0 and changes one beam's mask only. Variant 2
+  // removes three of six beams and disables pass 1, so every beam gets a close token.
   task automatic scenario_boundary(int variant);
     int beams_old;
     int beams_new;
-    beams_old = variant == 0 ? 3 : 2;
+    int beams_max;
+    beams_old = variant == 0 ? 3 : variant == 1 ? 2 : 6;
     beams_new = variant == 0 ? 2 : 3;
+    beams_max = variant == 2 ? 6 : 3;
     ready_pct = 100;
     make_remap(1, 0, 3);
-    make_masks(3, 10, -1);
+    make_masks(beams_max, 10, -1);
     set_ctrl(0, 128, 0);
-    set_scalars(beams_old, variant == 0 ? 4'b0011 : 4'b0001, 16'h0800);
+    set_scalars(beams_old, variant == 1 ? 4'b0001 : 4'b0011, 16'h0800);
     commit();
     run();
     for (int f = 0; f < 1020; f++) begin
@@ -875,6 +878,8 @@ module tb_ingest;
     if (variant == 0) begin
       for (int i = 0; i < 20; i++) set_remap($urandom_range(CH - 1), $urandom_range(1023));
       set_ctrl(1, 100, 3'b010);
+      set_scalars(beams_new, 4'b0001, 16'h0A00);
+    end else if (variant == 2) begin
       set_scalars(beams_new, 4'b0001, 16'h0A00);
     end else begin
       set_scalars(beams_new, 4'b0110, 16'h0A00);
@@ -986,6 +991,7 @@ module tb_ingest;
       "drop": scenario_drop();
       "boundary": scenario_boundary(0);
       "boundary_add": scenario_boundary(1);
+      "boundary_close": scenario_boundary(2);
       "reset": scenario_reset();
       default: $fatal(1, "unknown MODE %s", mode);
     endcase

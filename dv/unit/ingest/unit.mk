@@ -1,4 +1,4 @@
-TESTS += ingest_rows ingest_framing ingest_drop ingest_boundary ingest_boundary_add ingest_reset
+TESTS += ingest_rows ingest_framing ingest_drop ingest_boundary ingest_boundary_add ingest_reset ingest_boundary_close
 QUICK_TESTS += ingest_rows
 INGEST_F := dv/unit/ingest/files.f
 INGEST_STATE := $(call sim_random_state,izs_ingest izs_regs)
@@ -8,3 +8,4 @@ $(eval $(call sim_test,ingest_drop,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=d
 $(eval $(call sim_test,ingest_boundary,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=boundary))
 $(eval $(call sim_test,ingest_reset,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=reset +READY=60 +GAP=5))
 $(eval $(call sim_test,ingest_boundary_add,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=boundary_add))
+$(eval $(call sim_test,ingest_boundary_close,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=boundary_close))
