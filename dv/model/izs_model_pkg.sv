@@ -1,0 +1,1077 @@
+// Transaction-level reference model of the single-pulse search engine.
+package izs_model_pkg;
+
+  // CONSTANTS
+  localparam int Channels = 768;
+  localparam int SpecBeats = 48;
+  localparam int Rows = 1024;
+  localparam int Subbands = 32;
+  localparam int SubTrials = 32;
+  localparam int Block = 1024;
+  localparam int Trials = 1024;
+  localparam int Passes = 4;
+  localparam int Widths = 9;
+  localparam int HistDepth = 32;
+  localparam int PeaksPerTrial = 16;
+  localparam int CandCap = 32;
+  localparam longint SlopeMul = 8389;
+  localparam longint GaussQ14 = 20534;
+  localparam longint SigmaFloor = 16;
+  localparam longint SqrtHalfQ15 = 23170;
+
+  // FLAGS
+  localparam int FlagSummary = 0;
+  localparam int FlagStorm = 1;
+  localparam int FlagShed = 2;
+  localparam int FlagMemErr = 3;
+  localparam int FlagCold = 4;
+  localparam int FlagPartial = 5;
+  localparam int FlagCfgEdge = 6;
+  localparam int FlagEdge = 7;
+
+  // REGISTERS
+  localparam bit [15:0] RegId = 16'h0000;
+  localparam bit [15:0] RegCtrl = 16'h0004;
+  localparam bit [15:0] RegBeams = 16'h0008;
+  localparam bit [15:0] RegPassEn = 16'h000C;
+  localparam bit [15:0] RegSnrThr = 16'h0010;
+  localparam bit [15:0] RegMemBaseLo = 16'h0014;
+  localparam bit [15:0] RegMemBaseHi = 16'h0018;
+  localparam bit [15:0] RegCmd = 16'h0020;
+  localparam bit [15:0] RegStatus = 16'h0024;
+  localparam bit [15:0] RegIrqStatus = 16'h0028;
+  localparam bit [15:0] RegIrqEnable = 16'h002C;
+  localparam bit [15:0] RegRemap = 16'h1000;
+  localparam bit [15:0] RegMask = 16'h2000;
+  localparam int CmdCommit = 1;
+  localparam int CmdRun = 2;
+  localparam int CmdStop = 3;
+
+  // START KINDS
+  typedef enum int {
+    StartNone,
+    StartRun,
+    StartAdd,
+    StartCfg
+  } start_kind_e;
+
+  // TREE DELAYS
+  // Delay of row i of a subband in subband trial j, and of subband q in final trial t.
+  int d1[SubTrials][Subbands];
+  int d2[Trials][Subbands];
+  bit tables_done = 0;
+
+  function automatic int ceil_half(int v);
+    return (v + 1) >> 1;
+  endfunction
+
+  function automatic void build_tables();
+    if (tables_done) return;
+    for (int j = 0; j < SubTrials; j++)
+      for (int i = 0; i < Subbands; i++) begin
+        d1[j][i] = 0;
+        for (int k = 1; k <= 5; k++) if (i[k-1]) d1[j][i] += ceil_half(j >> (5 - k));
+      end
+    for (int t = 0; t < Trials; t++)
+      for (int q = 0; q < Subbands; q++) begin
+        d2[t][q] = 0;
+        for (int k = 6; k <= 10; k++) if (q[k-6]) d2[t][q] += ceil_half(t >> (10 - k));
+      end
+    tables_done = 1;
+  endfunction
+
+  // Reciprocal for the zero-DM mean, computed here rather than taken from the design's table.
+  function automatic longint recip(int n);
+    return ((longint'(1) << 25) + n) / (2 * n);
+  endfunction
+
+  function automatic longint median5(longint v[5]);
+    longint s[5];
+    s = v;
+    for (int a = 0; a < 5; a++)
+      for (int b = a + 1; b < 5; b++)
+        if (s[b] < s[a]) begin
+          longint tmp = s[a];
+          s[a] = s[b];
+          s[b] = tmp;
+        end
+    return s[2];
+  endfunction
+
+  // CONFIGURATION
+  class izs_cfg;
+    int beams = 0;
+    bit [3:0] pass_en = 4'b0001;
+    int snr_thr = 16'h0800;
+    bit zdm_en = 0;
+    int zdm_level = 8'h80;
+    bit [3:1] dec_sum = 3'b000;
+    int remap[Channels];
+    bit [31:0] mask[64][24];
+
+    // derived row formation
+    bit derived = 0;
+    bit chan_ok[Channels];
+    bit [Rows-1:0] row_live[64];
+    int live_count[64];
+    int live_chans[64];
+
+    function izs_cfg copy();
+      izs_cfg c = new();
+      c.beams = beams;
+      c.pass_en = pass_en;
+      c.snr_thr = snr_thr;
+      c.zdm_en = zdm_en;
+      c.zdm_level = zdm_level;
+      c.dec_sum = dec_sum;
+      c.remap = remap;
+      c.mask = mask;
+      return c;
+    endfunction
+
+    function bit dead(int b, int ch);
+      return mask[b][ch/32][ch%32];
+    endfunction
+
+    // Entries that break the table's direction drop out of row formation.
+    function void derive();
+      bit up;
+      int extreme;
+      up = remap[0] <= remap[Channels-1];
+      extreme = remap[0];
+      for (int ch = 0; ch < Channels; ch++) begin
+        if (up) chan_ok[ch] = remap[ch] >= extreme;
+        else chan_ok[ch] = remap[ch] <= extreme;
+        if (up && remap[ch] > extreme) extreme = remap[ch];
+        if (!up && remap[ch] < extreme) extreme = remap[ch];
+      end
+      for (int b = 0; b < 64; b++) begin
+        row_live[b] = '0;
+        live_chans[b] = 0;
+        for (int ch = 0; ch < Channels; ch++)
+          if (!dead(b, ch)) begin
+            live_chans[b]++;
+            if (chan_ok[ch]) row_live[b][remap[ch]] = 1'b1;
+          end
+        live_count[b] = $countones(row_live[b]);
+      end
+      derived = 1;
+    endfunction
+  endclass
+
+  // PASS SAMPLE
+  class izs_sample;
+    longint k;
+    bit [9:0] rows[Rows];
+    bit [Rows-1:0] live;
+    int live_count;
+    int snr_thr;
+    izs_cfg cfg;
+  endclass
+
+  // RECORD
+  class izs_record;
+    bit [127:0] data;
+
+    static function izs_record candidate(int beam, int pass, int trial, int width, longint sample,
+                                         int snr, int live_count, bit at_edge);
+      izs_record r = new();
+      r.data = '0;
+      r.data[7] = at_edge;
+      r.data[13:8] = beam;
+      r.data[15:14] = pass;
+      r.data[25:16] = trial;
+      r.data[29:26] = width;
+      r.data[79:32] = sample;
+      r.data[95:80] = snr;
+      r.data[122:112] = live_count;
+      return r;
+    endfunction
+
+    static function izs_record summary(int beam, int pass, bit [7:0] flags, int count,
+                                       longint sample, longint block, int live_count);
+      izs_record r = new();
+      r.data = '0;
+      r.data[7:0] = flags | 8'h01;
+      r.data[13:8] = beam;
+      r.data[15:14] = pass;
+      r.data[31:16] = count;
+      r.data[79:32] = sample;
+      r.data[111:80] = block;
+      r.data[122:112] = live_count;
+      return r;
+    endfunction
+
+    function string show();
+      if (data[0])
+        return $sformatf(
+            "summary beam %0d pass %0d flags %02h count %0d sample %0d block %0d live %0d",
+            data[13:8], data[15:14], data[7:0], data[31:16], $signed(data[79:32]),
+            data[111:80], data[122:112]);
+      return $sformatf(
+          "cand beam %0d pass %0d trial %0d width %0d sample %0d snr %0d live %0d flags %02h",
+          data[13:8], data[15:14], data[25:16], data[29:26], data[79:32], data[95:80],
+          data[122:112], data[7:0]);
+    endfunction
+  endclass
+
+  // BLOCK BUFFER
+  // Level-1 words of one block of one (beam, pass), with what the job needs to know.
+  class izs_block;
+    longint m;
+    shortint unsigned l1[];
+    bit written[Block];
+    int start_pos = -1;
+    start_kind_e start_kind = StartNone;
+    int end_pos = -1;
+    bit closed = 0;
+    bit done = 0;
+    int live_at[Block];
+    int snr_thr = 0;
+    bit snr_set = 0;
+
+    function new(longint blk);
+      m = blk;
+      l1 = new[SubTrials * Subbands * Block];
+    endfunction
+
+    function int at(int j, int q, int s);
+      return l1[(j * Subbands + q) * Block + s];
+    endfunction
+  endclass
+
+  // DETREND CHAIN
+  class izs_chain;
+    longint l0_sum;
+    int l0_count;
+    longint lv1[5];
+    longint lv2[5];
+    longint lv3[5];
+    int n1, n2, n3;
+    bit have_p0, have_p1, have_p2;
+    longint last_p0, last_p1, last_p2;
+    int points3;
+    longint p_prev, p_last;
+    longint since;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      l0_sum = 0;
+      l0_count = 0;
+      n1 = 0;
+      n2 = 0;
+      n3 = 0;
+      have_p0 = 0;
+      have_p1 = 0;
+      have_p2 = 0;
+      points3 = 0;
+      since = 0;
+    endfunction
+
+    function bit empty();
+      return !have_p0 && l0_count == 0;
+    endfunction
+
+    function bit has_out();
+      return points3 > 0 || have_p2 || have_p1 || have_p0;
+    endfunction
+
+    function longint out();
+      if (points3 >= 2) return p_prev + ((since * (p_last - p_prev) * SlopeMul) >>> 24);
+      if (points3 == 1) return p_last;
+      if (have_p2) return last_p2;
+      if (have_p1) return last_p1;
+      return last_p0;
+    endfunction
+
+    function void add(longint v);
+      since++;
+      l0_sum += v;
+      l0_count++;
+      if (l0_count < 16) return;
+      last_p0 = l0_sum >>> 4;
+      have_p0 = 1;
+      l0_sum = 0;
+      l0_count = 0;
+      lv1[n1++] = last_p0;
+      if (n1 < 5) return;
+      n1 = 0;
+      last_p1 = median5(lv1);
+      have_p1 = 1;
+      lv2[n2++] = last_p1;
+      if (n2 < 5) return;
+      n2 = 0;
+      last_p2 = median5(lv2);
+      have_p2 = 1;
+      lv3[n3++] = last_p2;
+      if (n3 < 5) return;
+      n3 = 0;
+      p_prev = p_last;
+      p_last = median5(lv3);
+      points3++;
+      since = 0;
+    endfunction
+  endclass
+
+  // TRIAL STATE
+  class izs_trial;
+    izs_chain base = new();
+    izs_chain scale = new();
+    longint ring[256];
+    int run = 0;
+
+    function void cold();
+      base.clear();
+      scale.clear();
+      run = 0;
+    endfunction
+
+    function bit is_empty();
+      return base.empty() && scale.empty();
+    endfunction
+  endclass
+
+  // EVENT
+  class izs_event;
+    int trial;
+    int tau;
+    int width;
+    int snr;
+    longint k;
+
+    function bit beats(izs_event o);
+      if (snr != o.snr) return snr > o.snr;
+      if (trial != o.trial) return trial < o.trial;
+      if (tau != o.tau) return tau < o.tau;
+      return width < o.width;
+    endfunction
+  endclass
+
+  // JOB
+  class izs_job;
+    int beam;
+    int pass;
+    longint m;
+    izs_block prev;
+    izs_block cur;
+    int vstart;
+    int vend;
+    int c;
+    int phi;
+    int snr_thr;
+    int live_count;
+    bit any_live;
+    bit partial;
+    bit cfg_edge;
+    bit cold_start;
+    bit err_tile[32];
+    bit evaluated = 0;
+    bit shed = 0;
+    izs_record records[$];
+    int seq;
+
+    function int first_tile();
+      return pass == 0 ? 0 : 16;
+    endfunction
+
+    function string name();
+      return $sformatf("job(beam %0d pass %0d block %0d)", beam, pass, m);
+    endfunction
+
+    // Level-1 word at a tile position, with zeros outside the valid range.
+    function int l1_at(int j, int q, int x);
+      if (x < vstart || x > vend) return 0;
+      if (x < Block) return prev == null ? 0 : prev.at(j, q, x);
+      return cur.at(j, q, x - Block);
+    endfunction
+
+    function bit data_at(int t, int tau);
+      return tau - t >= vstart && tau <= vend;
+    endfunction
+
+    // Level-2 series of one tile: 32 trials by 1,024 block samples.
+    function void level2(int tile, ref int unsigned out[32][Block]);
+      int unsigned z[Subbands][2048];
+      for (int q = 0; q < Subbands; q++)
+        for (int x = 0; x < 2048; x++) z[q][x] = l1_at(tile, q, x);
+      for (int r = 0; r < 32; r++) begin
+        int t = tile * 32 + r;
+        for (int s = 0; s < Block; s++) begin
+          int unsigned acc = 0;
+          for (int q = 0; q < Subbands; q++) acc += z[q][Block+s-d2[t][q]];
+          out[r][s] = acc;
+        end
+      end
+    endfunction
+  endclass
+
+  // BEAM AND PASS STATE
+  class izs_stream;
+    int beam;
+    int pass;
+    int phi;
+    int c;
+    bit open = 0;
+    longint start_k = 0;
+    start_kind_e pending_kind = StartNone;
+    longint pending_k = 0;
+    izs_sample hist[HistDepth];
+    izs_block blocks[longint];
+    izs_block cur;
+    izs_sample last;
+    // jobs released for this stream, in block order
+    izs_job jobs[$];
+    // back-end state
+    izs_trial trials[];
+    bit warm = 0;
+    bit force_cold = 0;
+    longint last_eval = -1;
+
+    function new(int b, int p);
+      beam = b;
+      pass = p;
+      phi = b % (1 << p);
+      c = phi << (10 - p);
+      trials = new[Trials];
+      foreach (trials[t]) trials[t] = new();
+    endfunction
+
+    function longint blk_of(longint k);
+      return (k + c) >>> 10;
+    endfunction
+
+    function int pos_of(longint k);
+      return int'((k + c) & 1023);
+    endfunction
+
+    function izs_sample row_at(longint k);
+      izs_sample s;
+      if (k < start_k) return null;
+      s = hist[int'(k % HistDepth)];
+      if (s == null || s.k != k) return null;
+      return s;
+    endfunction
+  endclass
+
+  // MODEL
+  class izs_model;
+    int max_beams;
+    izs_cfg shadow;
+    izs_cfg active;
+    bit commit_pending = 0;
+    bit wr_remap, wr_ctrl;
+    bit wr_mask[64];
+    bit running = 0;
+    longint frame = -1;
+    longint frames_begun = 0;
+    int prev_beam = -1;
+    bit [39:0] mem_base_reg = 0;
+    bit [39:0] mem_base = 0;
+    int seq = 0;
+
+    // decimation carry per beam and level
+    izs_sample pend[64][Passes];
+    izs_stream streams[64][Passes];
+
+    // counters
+    int cnt_short = 0;
+    int cnt_long = 0;
+    int cnt_bad_beam = 0;
+    int cnt_missing = 0;
+    int cnt_spectra = 0;
+    longint samples_sent[64][Passes];
+
+    // released jobs in release order of the model
+    izs_job released[$];
+    byte unsigned zeros[Channels];
+
+    function new(int beams_max = 64);
+      max_beams = beams_max;
+      build_tables();
+      shadow = new();
+      foreach (shadow.remap[ch]) shadow.remap[ch] = 0;
+      foreach (shadow.mask[b, w]) shadow.mask[b][w] = 0;
+      active = shadow.copy();
+      active.derive();
+      for (int b = 0; b < 64; b++)
+        for (int p = 0; p < Passes; p++) begin
+          streams[b][p] = new(b, p);
+          samples_sent[b][p] = 0;
+        end
+    endfunction
+
+    // REGISTER MIRROR
+    // Returns the expected PSLVERR of a write.
+    function bit apb_write(bit [15:0] addr, bit [31:0] data);
+      if (addr[1:0] != 0) return 1;
+      if (addr >= RegRemap && addr < RegRemap + 4 * Channels) begin
+        if (commit_pending) return 1;
+        shadow.remap[(addr-RegRemap)/4] = data[9:0];
+        wr_remap = 1;
+        return 0;
+      end
+      if (addr >= RegMask && addr < RegMask + 4 * 24 * max_beams) begin
+        int w = (addr - RegMask) / 4;
+        if (commit_pending) return 1;
+        shadow.mask[w/24][w%24] = data;
+        wr_mask[w/24] = 1;
+        return 0;
+      end
+      case (addr)
+        RegCtrl: begin
+          if (commit_pending) return 1;
+          shadow.zdm_en = data[0];
+          shadow.zdm_level = data[15:8];
+          shadow.dec_sum = data[19:17];
+          wr_ctrl = 1;
+        end
+        RegBeams: begin
+          if (commit_pending || data[6:0] > max_beams || data[31:7] != 0) return 1;
+          shadow.beams = data[6:0];
+        end
+        RegPassEn: begin
+          if (commit_pending) return 1;
+          shadow.pass_en = data[3:0];
+        end
+        RegSnrThr: begin
+          if (commit_pending) return 1;
+          shadow.snr_thr = data[15:0];
+        end
+        RegMemBaseLo: mem_base_reg[31:12] = data[31:12];
+        RegMemBaseHi: mem_base_reg[39:32] = data[7:0];
+        RegIrqStatus, RegIrqEnable: ;
+        RegCmd: return command(data);
+        default: return !(addr >= 16'h0040 && addr <= 16'h0078 && addr[1:0] == 0);
+      endcase
+      return 0;
+    endfunction
+
+    function bit command(bit [31:0] data);
+      case (data)
+        CmdCommit: begin
+          if (commit_pending) return 1;
+          if (!running) activate(0);
+          else commit_pending = 1;
+        end
+        CmdRun: begin
+          if (running) return 1;
+          start_run();
+        end
+        CmdStop: begin
+          if (!running) return 1;
+          stop();
+        end
+        default: return 1;
+      endcase
+      return 0;
+    endfunction
+
+    // ACTIVATION
+    function void activate(bit at_boundary);
+      izs_cfg old = active;
+      izs_cfg next = shadow.copy();
+      next.derive();
+      active = next;
+      commit_pending = 0;
+      if (at_boundary) begin
+        for (int b = 0; b < max_beams; b++)
+          for (int p = 0; p < Passes; p++) begin
+            bit was = b < old.beams && old.pass_en[p];
+            bit now = b < next.beams && next.pass_en[p];
+            if (was && !now) close_stream(streams[b][p]);
+            if (!was && now) note_start(streams[b][p], StartAdd, frame >>> p);
+            if (was && now && (wr_remap || wr_ctrl || wr_mask[b]))
+              note_start(streams[b][p], StartCfg, frame >>> p);
+          end
+        for (int b = 0; b < max_beams; b++)
+          if (b >= next.beams)
+            for (int p = 0; p < Passes; p++) pend[b][p] = null;
+      end
+      wr_remap = 0;
+      wr_ctrl = 0;
+      foreach (wr_mask[b]) wr_mask[b] = 0;
+    endfunction
+
+    function void note_start(izs_stream st, start_kind_e kind, longint k);
+      st.pending_kind = kind;
+      st.pending_k = k;
+    endfunction
+
+    function void start_run();
+      running = 1;
+      frame = -1;
+      frames_begun = 0;
+      prev_beam = -1;
+      mem_base = mem_base_reg;
+      for (int b = 0; b < 64; b++)
+        for (int p = 0; p < Passes; p++) begin
+          pend[b][p] = null;
+          streams[b][p].blocks.delete();
+          streams[b][p].open = 0;
+          streams[b][p].cur = null;
+          if (b < active.beams && active.pass_en[p]) note_start(streams[b][p], StartRun, 0);
+          else streams[b][p].pending_kind = StartNone;
+        end
+    endfunction
+
+    function void stop();
+      if (frame >= 0) finish_frame();
+      for (int b = 0; b < 64; b++)
+        for (int p = 0; p < Passes; p++) begin
+          if (streams[b][p].open) close_stream(streams[b][p]);
+          streams[b][p].pending_kind = StartNone;
+          pend[b][p] = null;
+        end
+      running = 0;
+      frame = -1;
+    endfunction
+
+    // INGEST
+    // beats: beats up to and including TLAST; data holds the first 48 beats, zero beyond.
+    function void spectrum(int beam, int beats, byte unsigned data[Channels]);
+      if (!running) return;
+      cnt_spectra++;
+      if (beats < SpecBeats) cnt_short++;
+      if (beats > SpecBeats) cnt_long++;
+      if (beam >= active.beams) begin
+        cnt_bad_beam++;
+        return;
+      end
+      if (frame < 0 || beam <= prev_beam) begin
+        if (frame >= 0) finish_frame();
+        frame++;
+        frames_begun = frame + 1;
+        prev_beam = -1;
+        if (commit_pending && frame > 0 && frame % Block == 0) activate(1);
+      end
+      for (int b = prev_beam + 1; b < beam; b++) begin
+        cnt_missing++;
+        native(b, zeros, 0);
+      end
+      native(beam, data, 1);
+      prev_beam = beam;
+    endfunction
+
+    function void finish_frame();
+      for (int b = prev_beam + 1; b < active.beams; b++) begin
+        cnt_missing++;
+        native(b, zeros, 0);
+      end
+      prev_beam = active.beams;
+    endfunction
+
+    // Row formation of one native spectrum.
+    function void native(int b, byte unsigned data[Channels], bit present);
+      izs_sample s = new();
+      int acc[Rows];
+      s.k = frame;
+      s.cfg = active;
+      s.live = active.row_live[b];
+      s.live_count = active.live_count[b];
+      s.snr_thr = active.snr_thr;
+      foreach (acc[r]) acc[r] = 0;
+      if (present) begin
+        int x[Channels];
+        longint sum = 0;
+        int n = active.live_chans[b];
+        foreach (x[ch]) x[ch] = data[ch];
+        if (active.zdm_en && n > 0) begin
+          longint mean;
+          for (int ch = 0; ch < Channels; ch++) if (!active.dead(b, ch)) sum += x[ch];
+          mean = (sum * recip(n) + (longint'(1) << 23)) >>> 24;
+          for (int ch = 0; ch < Channels; ch++)
+            if (!active.dead(b, ch)) begin
+              int v = x[ch] - int'(mean) + active.zdm_level;
+              x[ch] = v < 0 ? 0 : (v > 255 ? 255 : v);
+            end
+        end
+        for (int ch = 0; ch < Channels; ch++)
+          if (!active.dead(b, ch) && active.chan_ok[ch]) acc[active.remap[ch]] += x[ch];
+      end
+      foreach (s.rows[r]) s.rows[r] = acc[r] > 1023 ? 10'd1023 : acc[r][9:0];
+      level(b, 0, s);
+    endfunction
+
+    // SCRUNCH
+    function void level(int b, int p, izs_sample s);
+      izs_stream st = streams[b][p];
+      feed(st, s);
+      if (p == Passes - 1) return;
+      begin
+        int d = (b >> p) & 1;
+        longint kk = s.k;
+        if (kk < d) return;
+        if (((kk - d) & 1) == 0) begin
+          pend[b][p+1] = s;
+          return;
+        end
+        if (pend[b][p+1] == null || pend[b][p+1].k != kk - 1) return;
+        begin
+          izs_sample a = pend[b][p+1];
+          izs_sample n = new();
+          bit sum_mode = s.cfg.dec_sum[p+1];
+          n.k = (kk - d) >>> 1;
+          n.cfg = s.cfg;
+          n.live = s.live;
+          n.live_count = s.live_count;
+          n.snr_thr = s.snr_thr;
+          foreach (n.rows[r]) begin
+            int v = int'(a.rows[r]) + int'(s.rows[r]);
+            if (sum_mode) n.rows[r] = v > 1023 ? 10'd1023 : v[9:0];
+            else n.rows[r] = 10'((v + 1) >> 1);
+          end
+          pend[b][p+1] = null;
+          level(b, p + 1, n);
+        end
+      end
+    endfunction
+
+    // LEVEL-1 TREE AND BLOCKS
+    function void feed(izs_stream st, izs_sample s);
+      longint m;
+      int pos;
+      if (st.pending_kind != StartNone && s.k >= st.pending_k) begin
+        st.start_k = s.k;
+        m = st.blk_of(s.k);
+        pos = st.pos_of(s.k);
+        if (st.cur == null || st.cur.m != m) open_block(st, m);
+        st.cur.start_pos = pos;
+        st.cur.start_kind = st.pending_kind;
+        st.pending_kind = StartNone;
+        st.open = 1;
+      end
+      if (!st.open) return;
+      if (st.pending_kind == StartCfg && s.k == st.pending_k - 1 && st.phi > 0) begin
+        izs_sample z = new();
+        z.k = s.k;
+        z.cfg = s.cfg;
+        z.live = s.live;
+        z.live_count = s.live_count;
+        z.snr_thr = s.snr_thr;
+        foreach (z.rows[r]) z.rows[r] = 0;
+        s = z;
+      end
+      st.hist[int'(s.k % HistDepth)] = s;
+      m = st.blk_of(s.k);
+      pos = st.pos_of(s.k);
+      if (st.cur == null || st.cur.m != m) open_block(st, m);
+      begin
+        izs_block blk = st.cur;
+        for (int q = 0; q < Subbands; q++)
+          for (int j = (st.pass == 0 ? 0 : 16); j < SubTrials; j++) begin
+            int acc = 0;
+            for (int i = 0; i < Subbands; i++) begin
+              izs_sample h = st.row_at(s.k - d1[j][i]);
+              if (h != null) acc += h.rows[32*q+i];
+            end
+            blk.l1[(j*Subbands+q)*Block+pos] = acc;
+          end
+        blk.written[pos] = 1;
+        blk.end_pos = pos;
+        if (!blk.snr_set) begin
+          blk.snr_thr = s.snr_thr;
+          blk.snr_set = 1;
+        end
+        blk.live_at[pos] = s.live_count;
+        samples_sent[st.beam][st.pass]++;
+        st.last = s;
+        if (pos == Block - 1) begin
+          blk.done = 1;
+          release_job(st, blk);
+          st.cur = null;
+        end
+      end
+    endfunction
+
+    function void open_block(izs_stream st, longint m);
+      izs_block blk = new(m);
+      st.blocks[m] = blk;
+      st.cur = blk;
+      if (st.blocks.exists(m - 3)) st.blocks.delete(m - 3);
+    endfunction
+
+    function void close_stream(izs_stream st);
+      if (st.cur != null && st.cur.end_pos >= 0) begin
+        st.cur.closed = 1;
+        st.cur.done = 1;
+        release_job(st, st.cur);
+      end
+      st.cur = null;
+      st.open = 0;
+    endfunction
+
+    function void release_job(izs_stream st, izs_block blk);
+      izs_job j = new();
+      izs_block prev = st.blocks.exists(blk.m - 1) ? st.blocks[blk.m-1] : null;
+      j.beam = st.beam;
+      j.pass = st.pass;
+      j.m = blk.m;
+      j.cur = blk;
+      j.prev = prev;
+      j.c = st.c;
+      j.phi = st.phi;
+      j.snr_thr = blk.snr_thr;
+      // data samples of the block are those at or after its own data start
+      j.live_count = blk.live_at[blk.end_pos];
+      j.any_live = 0;
+      for (int pos = blk.start_kind != StartNone ? blk.start_pos : 0; pos <= blk.end_pos; pos++)
+        if (blk.written[pos] && blk.live_at[pos] > 0) j.any_live = 1;
+      j.vend = blk.closed ? Block + blk.end_pos : 2047;
+      j.vstart = 0;
+      j.partial = j.vend < 2047;
+      j.cfg_edge = 0;
+      if (blk.start_kind != StartNone) begin
+        j.vstart = Block + blk.start_pos;
+        if (blk.start_kind == StartCfg) j.cfg_edge = 1;
+        else j.partial = 1;
+      end else if (prev != null && prev.start_kind != StartNone) begin
+        j.vstart = prev.start_pos;
+        if (prev.start_kind == StartCfg) j.cfg_edge = j.vstart > 0;
+        else if (j.vstart > 0) j.partial = 1;
+      end else if (prev == null) begin
+        j.vstart = Block;
+      end
+      j.cold_start = blk.start_kind != StartNone;
+      foreach (j.err_tile[t]) j.err_tile[t] = 0;
+      j.seq = seq++;
+      st.jobs.push_back(j);
+      released.push_back(j);
+    endfunction
+
+    function izs_job find_job(int b, int p, longint m);
+      foreach (streams[b][p].jobs[i]) if (streams[b][p].jobs[i].m == m) return streams[b][p].jobs[i];
+      return null;
+    endfunction
+
+    // Expected level-1 word at a block-buffer address. Returns 0 where no data is defined.
+    function bit l1_word(bit [39:0] addr, output int value, output string where);
+      bit [39:0] off = addr - mem_base;
+      int b = int'(off >> 25);
+      int p = int'((off >> 23) & 3);
+      int slot = int'((off >> 21) & 3);
+      int j = int'((off >> 16) & 31);
+      int s = int'((off >> 6) & 1023);
+      int q = int'((off >> 1) & 31);
+      izs_stream st;
+      izs_block blk = null;
+      longint best = -1;
+      value = 0;
+      where = $sformatf("beam %0d pass %0d slot %0d trial %0d sample %0d subband %0d", b, p, slot,
+                        j, s, q);
+      if (b >= 64) return 0;
+      st = streams[b][p];
+      foreach (st.blocks[m]) if (m % 4 == slot && st.blocks[m].written[s] && m > best) best = m;
+      if (best < 0) return 0;
+      blk = st.blocks[best];
+      value = blk.at(j, q, s);
+      where = {where, $sformatf(" block %0d", best)};
+      return 1;
+    endfunction
+
+    // BACK END
+    // Evaluates a job from the carried state. Jobs of a stream are evaluated in block order;
+    // a skipped block counts as shed and starts the next job cold.
+    function void evaluate(izs_job job);
+      izs_stream st = streams[job.beam][job.pass];
+      izs_event peaks[$];
+      izs_event surv[$];
+      izs_event by_trial[int][$];
+      bit storm = 0;
+      bit cold = 0;
+      bit mem_err = 0;
+      int first = job.first_tile();
+      if (job.evaluated) return;
+      foreach (st.jobs[i]) begin
+        izs_job o = st.jobs[i];
+        if (o.m < job.m && !o.evaluated && !o.shed) begin
+          o.shed = 1;
+          st.force_cold = 1;
+        end
+      end
+      job.evaluated = 1;
+      if (!job.any_live) begin
+        job.records.push_back(izs_record::summary(
+                              job.beam, job.pass, flags_of(job, 0, 0, 0), 0, sample_of(job),
+                              job.m, job.live_count));
+        return;
+      end
+      begin
+        izs_job prior = find_job(job.beam, job.pass, job.m - 1);
+        if (job.cold_start || st.force_cold || prior == null || prior.shed || !prior.any_live)
+          foreach (st.trials[t]) st.trials[t].cold();
+      end
+      st.force_cold = 0;
+      for (int tile = first; tile < 32; tile++) begin
+        int unsigned series[32][Block];
+        if (job.err_tile[tile]) begin
+          mem_err = 1;
+          for (int r = 0; r < 32; r++) st.trials[tile*32+r].run = 0;
+          continue;
+        end
+        job.level2(tile, series);
+        for (int r = 0; r < 32; r++) begin
+          izs_event ev[$];
+          int t = tile * 32 + r;
+          if (st.trials[t].is_empty()) cold = 1;
+          trial_events(job, st.trials[t], t, series[r], ev, cold);
+          begin
+            izs_event kept[$];
+            select_peaks(ev, kept, storm);
+            if (kept.size() > 0) by_trial[t] = kept;
+            foreach (kept[n]) peaks.push_back(kept[n]);
+          end
+        end
+      end
+      // survivors
+      foreach (peaks[a]) begin
+        izs_event e = peaks[a];
+        bit ok = 1;
+        for (int t = e.trial - 2; t <= e.trial + 2 && ok; t++) begin
+          if (t == e.trial || !by_trial.exists(t)) continue;
+          for (int n = 0; n < by_trial[t].size(); n++) begin
+            izs_event o = by_trial[t][n];
+            if (o.tau - e.tau > (1 << e.width) || e.tau - o.tau > (1 << e.width)) continue;
+            if (o.beats(e)) begin
+              ok = 0;
+              break;
+            end
+          end
+        end
+        if (ok) surv.push_back(e);
+      end
+      sort_events(surv);
+      if (surv.size() > CandCap) begin
+        storm = 1;
+        surv = surv[0:CandCap-1];
+      end
+      foreach (surv[i]) begin
+        izs_event e = surv[i];
+        bit at_edge = e.tau - (1 << e.width) < Block || e.tau + (1 << e.width) > 2047;
+        longint ns = (longint'(1) << job.pass) * (e.k - (1 << e.width) + 1) + job.phi;
+        job.records.push_back(izs_record::candidate(job.beam, job.pass, e.trial, e.width, ns, e.snr,
+                                                    job.live_count, at_edge));
+      end
+      job.records.push_back(izs_record::summary(
+                            job.beam, job.pass, flags_of(job, storm, cold, mem_err), surv.size(),
+                            sample_of(job), job.m, job.live_count));
+    endfunction
+
+    function bit [7:0] flags_of(izs_job job, bit storm, bit cold, bit mem_err);
+      bit [7:0] f = 8'h01;
+      f[FlagStorm] = storm;
+      f[FlagMemErr] = mem_err;
+      f[FlagCold] = cold;
+      f[FlagPartial] = job.partial;
+      f[FlagCfgEdge] = job.cfg_edge;
+      return f;
+    endfunction
+
+    function longint sample_of(izs_job job);
+      return (longint'(1) << job.pass) * (longint'(Block) * job.m - job.c) + job.phi;
+    endfunction
+
+    // Detrend and boxcar of one trial; appends events, sets cold on pre-L3 use.
+    function void trial_events(izs_job job, izs_trial tr, int t, int unsigned series[Block],
+                               ref izs_event ev[$], ref bit cold);
+      for (int s = 0; s < Block; s++) begin
+        int tau = Block + s;
+        longint x, b, d, a, sigma;
+        bit has_b, has_a;
+        longint k = longint'(Block) * job.m + s - job.c;
+        if (!job.data_at(t, tau)) begin
+          tr.run = 0;
+          continue;
+        end
+        x = series[s];
+        has_b = tr.base.has_out();
+        if (!has_b) begin
+          tr.base.add(16 * x);
+          tr.run = 0;
+          continue;
+        end
+        b = tr.base.out();
+        d = 16 * x - b;
+        has_a = tr.scale.has_out();
+        a = has_a ? tr.scale.out() : 0;
+        if (has_a && (tr.base.points3 == 0 || tr.scale.points3 == 0)) cold = 1;
+        tr.base.add(16 * x);
+        tr.scale.add(d < 0 ? -d : d);
+        if (!has_a) begin
+          tr.run = 0;
+          continue;
+        end
+        sigma = (a * GaussQ14) >>> 14;
+        if (sigma < SigmaFloor) sigma = SigmaFloor;
+        tr.ring[tr.run%256] = d;
+        tr.run++;
+        boxcars(job, tr, t, tau, k, sigma, ev);
+      end
+    endfunction
+
+    function void boxcars(izs_job job, izs_trial tr, int t, int tau, longint k, longint sigma,
+                          ref izs_event ev[$]);
+      longint sum = 0;
+      int filled = 0;
+      for (int i = 0; i < Widths; i++) begin
+        int w = 1 << i;
+        longint lhs, mul, rhs;
+        if (tr.run < w) break;
+        while (filled < w) begin
+          sum += tr.ring[(tr.run-1-filled)%256];
+          filled++;
+        end
+        if (w >= 16 && (k % (w / 8)) != (w / 8) - 1) continue;
+        mul = (i % 2 == 0) ? (longint'(1) << (15 + i / 2)) : (SqrtHalfQ15 << ((i + 1) / 2));
+        lhs = sum <<< 23;
+        rhs = longint'(job.snr_thr) * sigma * mul;
+        if (lhs >= rhs) begin
+          izs_event e = new();
+          longint q = lhs / (sigma * mul);
+          e.trial = t;
+          e.tau = tau;
+          e.width = i;
+          e.k = k;
+          e.snr = q > 65535 ? 65535 : (q < 0 ? 0 : int'(q));
+          ev.push_back(e);
+        end
+      end
+    endfunction
+
+    // Trial peaks of one trial, capped per trial.
+    function void select_peaks(ref izs_event ev[$], ref izs_event peaks[$], ref bit storm);
+      izs_event best[int];
+      izs_event found[$];
+      foreach (ev[i]) if (!best.exists(ev[i].tau) || ev[i].beats(best[ev[i].tau])) best[ev[i].tau] = ev[i];
+      foreach (best[tau]) begin
+        izs_event e = best[tau];
+        bit ok = 1;
+        int w = 1 << e.width;
+        for (int x = tau - w; x <= tau + w && ok; x++)
+          if (x != tau && best.exists(x) && !e.beats(best[x])) ok = 0;
+        if (ok) found.push_back(e);
+      end
+      sort_events(found);
+      if (found.size() > PeaksPerTrial) begin
+        storm = 1;
+        found = found[0:PeaksPerTrial-1];
+      end
+      foreach (found[i]) peaks.push_back(found[i]);
+    endfunction
+
+    function void sort_events(ref izs_event ev[$]);
+      for (int a = 1; a < ev.size(); a++) begin
+        izs_event e = ev[a];
+        int b = a - 1;
+        while (b >= 0 && e.beats(ev[b])) begin
+          ev[b+1] = ev[b];
+          b--;
+        end
+        ev[b+1] = e;
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,359 @@
+// Checks the reference model against brute-force implementations of the same rules.
+module izs_model_selftest;
+  import izs_model_pkg::*;
+
+  localparam int Frames = 3080;
+
+  int errors = 0;
+  int checks = 0;
+  int events = 0;
+  int seed;
+
+  // native rows of beams 0 and 1, written independently of the model
+  int rows0[2][Frames][Rows];
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors < 20) $error("%s", msg);
+  endtask
+
+  // Brute-force tree over whole series: one pass through ten stages of pairwise merges.
+  // series[n] is indexed by group * size + trial after each stage.
+  function automatic void tree(int len, ref int series[][], input int first, input int last);
+    int next[][];
+    next = new[Rows];
+    foreach (next[n]) next[n] = new[len];
+    for (int k = first; k <= last; k++) begin
+      int size = 1 << k;
+      int half = size >> 1;
+      for (int g = 0; g < Rows / size; g++)
+        for (int t = 0; t < size; t++) begin
+          int lower = 2 * g * half + (t >> 1);
+          int upper = (2 * g + 1) * half + (t >> 1);
+          int shift = (t + 1) >> 1;
+          for (int tau = 0; tau < len; tau++)
+            next[g*size+t][tau] = series[lower][tau] + (tau >= shift ? series[upper][tau-shift] : 0);
+        end
+      foreach (series[n]) series[n] = next[n];
+    end
+  endfunction
+
+  function automatic bit [39:0] l1_addr(int b, int p, longint m, int j, int s, int q);
+    return 40'(((((((b * 4 + p) * 4 + (m % 4)) * 32 + j) * 1024 + s) * 64) + 2 * q));
+  endfunction
+
+  // TREE AND INGEST
+  task automatic check_tree();
+    izs_model model = new(8);
+    int remap[Channels];
+    bit [31:0] mask[2][24];
+    byte unsigned data[Channels];
+    int row;
+    bit err;
+    // wide band: rows run 0..1023 with up to four channels on one row
+    row = 0;
+    for (int ch = 0; ch < Channels; ch++) begin
+      remap[ch] = row;
+      if (ch < 300) row += ($urandom % 4 == 0) ? 0 : 1 + $urandom % 3;
+      else if ($urandom % 3 == 0) row += 1;
+      if (row > 1023) row = 1023;
+    end
+    remap[Channels-1] = 1023;
+    for (int b = 0; b < 2; b++)
+      for (int w = 0; w < 24; w++) mask[b][w] = $urandom & $urandom & $urandom;
+    foreach (remap[ch]) err |= model.apb_write(RegRemap + 4 * ch, remap[ch]);
+    for (int b = 0; b < 2; b++)
+      for (int w = 0; w < 24; w++) err |= model.apb_write(RegMask + 4 * (24 * b + w), mask[b][w]);
+    err |= model.apb_write(RegBeams, 2);
+    err |= model.apb_write(RegPassEn, 4'b0011);
+    err |= model.apb_write(RegCmd, CmdCommit);
+    err |= model.apb_write(RegCmd, CmdRun);
+    if (err) fail("unexpected slave error in bring-up");
+
+    for (int k = 0; k < Frames; k++)
+      for (int b = 0; b < 2; b++) begin
+        int acc[Rows];
+        int level = 40 + $urandom % 80;
+        foreach (acc[r]) acc[r] = 0;
+        foreach (data[ch]) data[ch] = level + $urandom % 60;
+        if (k == 1500 + b) foreach (data[ch]) data[ch] = 255;
+        for (int ch = 0; ch < Channels; ch++) if (!mask[b][ch/32][ch%32]) acc[remap[ch]] += data[ch];
+        foreach (acc[r]) rows0[b][k][r] = acc[r] > 1023 ? 1023 : acc[r];
+        model.spectrum(b, SpecBeats, data);
+      end
+
+    // pass 0 of beam 0 and pass 1 of beam 1
+    for (int sel = 0; sel < 2; sel++) begin
+      int b = sel;
+      int p = sel;
+      int c = sel == 0 ? 0 : 512;
+      int len = sel == 0 ? Frames : (Frames - 2) / 2;
+      int series[][];
+      izs_job jobs[2];
+      series = new[Rows];
+      foreach (series[r]) begin
+        series[r] = new[len];
+        for (int k = 0; k < len; k++)
+          if (p == 0) series[r][k] = rows0[b][k][r];
+          else series[r][k] = (rows0[b][2*k+1][r] + rows0[b][2*k+2][r] + 1) >> 1;
+      end
+      tree(len, series, 1, 5);
+      // the model keeps the last three blocks of a stream
+      for (longint m = p == 0 ? 1 : 0; m < (p == 0 ? 3 : 2); m++)
+        for (int s = 0; s < Block; s++) begin
+          longint k = 1024 * m + s - c;
+          if (k < 0 || k >= len) continue;
+          for (int j = (p == 0 ? 0 : 16); j < 32; j++)
+            for (int q = 0; q < 32; q++) begin
+              int got;
+              string where;
+              bit ok = model.l1_word(l1_addr(b, p, m, j, s, q), got, where);
+              checks++;
+              if (!ok || got != series[q*32+j][k])
+                fail($sformatf("level 1 %s: model %0d brute %0d", where, got, series[q*32+j][k]));
+            end
+        end
+      tree(len, series, 6, 10);
+      for (int m = 0; m < 2; m++) begin
+        jobs[m] = model.find_job(b, p, m);
+        if (jobs[m] == null) begin
+          fail($sformatf("no job beam %0d pass %0d block %0d", b, p, m));
+          continue;
+        end
+        for (int tile = (p == 0 ? 0 : 16); tile < 32; tile++) begin
+          int unsigned out[32][Block];
+          jobs[m].level2(tile, out);
+          for (int r = 0; r < 32; r++)
+            for (int s = 0; s < Block; s++) begin
+              int t = tile * 32 + r;
+              longint k = 1024 * m + s - c;
+              int want = k < 0 ? 0 : series[t][k];
+              if (!jobs[m].data_at(t, Block + s)) continue;
+              checks++;
+              if (out[r][s] != want)
+                fail($sformatf("level 2 %s trial %0d sample %0d: model %0d brute %0d",
+                               jobs[m].name(), t, s, out[r][s], want));
+            end
+        end
+      end
+      if (jobs[0] != null && jobs[0].vstart != 1024 + c)
+        fail($sformatf("%s vstart %0d", jobs[0].name(), jobs[0].vstart));
+      if (jobs[1] != null && jobs[1].vstart != c)
+        fail($sformatf("%s vstart %0d", jobs[1].name(), jobs[1].vstart));
+    end
+
+    // tree delay of the top row equals the trial
+    for (int t = 0; t < Trials; t++)
+      if (d2[t][31] + d1[t>>5][31] != t) fail($sformatf("delay of row 1023 in trial %0d", t));
+  endtask
+
+  // DETREND CHAIN
+  function automatic longint med(longint a[], int at);
+    longint v[5];
+    for (int i = 0; i < 5; i++) v[i] = a[at+i];
+    v.sort();
+    return v[2];
+  endfunction
+
+  task automatic check_chain();
+    localparam int N = 9000;
+    longint v[N];
+    longint p0[], p1[], p2[], p3[];
+    izs_chain chain = new();
+    longint level = 3000;
+    for (int i = 0; i < N; i++) begin
+      level += $signed($urandom % 41) - 20;
+      if (level < 0) level = 0;
+      v[i] = level + $urandom % 500;
+    end
+    p0 = new[N / 16];
+    for (int n = 0; n < p0.size(); n++) begin
+      longint sum = 0;
+      for (int i = 0; i < 16; i++) sum += v[16*n+i];
+      p0[n] = sum / 16;
+    end
+    p1 = new[p0.size() / 5];
+    foreach (p1[n]) p1[n] = med(p0, 5 * n);
+    p2 = new[p1.size() / 5];
+    foreach (p2[n]) p2[n] = med(p1, 5 * n);
+    p3 = new[p2.size() / 5];
+    foreach (p3[n]) p3[n] = med(p2, 5 * n);
+    for (int i = 0; i < N; i++) begin
+      bit has;
+      longint want;
+      int c0 = i / 16, c1 = i / 80, c2 = i / 400, c3 = i / 2000;
+      has = c0 > 0;
+      if (c3 >= 2) begin
+        longint n = i - 2000 * c3;
+        want = p3[c3-2] + ((n * (p3[c3-1] - p3[c3-2]) * 8389) >>> 24);
+      end else if (c3 == 1) want = p3[0];
+      else if (c2 >= 1) want = p2[c2-1];
+      else if (c1 >= 1) want = p1[c1-1];
+      else if (c0 >= 1) want = p0[c0-1];
+      checks++;
+      if (chain.has_out() != has) fail($sformatf("chain point presence at input %0d", i));
+      else if (has && chain.out() != want)
+        fail($sformatf("chain output at input %0d: model %0d direct %0d", i, chain.out(), want));
+      chain.add(v[i]);
+    end
+  endtask
+
+  // PEAK SELECTION
+  task automatic check_peaks();
+    izs_model model = new(8);
+    for (int round = 0; round < 200; round++) begin
+      izs_event ev[$];
+      izs_event got[$];
+      izs_event want[$];
+      bit storm_got = 0;
+      int n = $urandom % 60;
+      bit used[int];
+      for (int i = 0; i < n; i++) begin
+        izs_event e = new();
+        e.trial = 7;
+        e.tau = 1024 + $urandom % 300;
+        e.width = $urandom % 9;
+        e.snr = 2000 + $urandom % 40;
+        // one event per sample and width, as the boxcars give
+        if (used.exists(e.tau * 16 + e.width)) continue;
+        used[e.tau*16+e.width] = 1;
+        ev.push_back(e);
+      end
+      model.select_peaks(ev, got, storm_got);
+      foreach (ev[a]) begin
+        bit ok = 1;
+        foreach (ev[b])
+          if (a != b && (ev[b].tau - ev[a].tau <= (1 << ev[a].width)) &&
+              (ev[a].tau - ev[b].tau <= (1 << ev[a].width)) && !ev[a].beats(ev[b]))
+            ok = 0;
+        if (ok) want.push_back(ev[a]);
+      end
+      // order by the beats relation, brute force
+      for (int a = 0; a < want.size(); a++)
+        for (int b = a + 1; b < want.size(); b++)
+          if (want[b].beats(want[a])) begin
+            izs_event tmp = want[a];
+            want[a] = want[b];
+            want[b] = tmp;
+          end
+      checks++;
+      if ((want.size() > PeaksPerTrial) != storm_got) fail("peak cap storm flag");
+      if (want.size() > PeaksPerTrial) want = want[0:PeaksPerTrial-1];
+      if (got.size() != want.size()) fail($sformatf("peaks: model %0d brute %0d", got.size(), want.size()));
+      else foreach (got[i]) if (got[i] != want[i]) fail($sformatf("peak %0d differs", i));
+    end
+  endtask
+
+  // BOXCARS
+  // Three consecutive jobs of one trial with a gap of non-data samples, against direct window sums
+  // over an array of every searched sample.
+  task automatic check_boxcars();
+    izs_model model = new(8);
+    izs_trial tr = new();
+    izs_chain base = new();
+    izs_chain scale = new();
+    longint ys[$];
+    longint ks[$];
+    int runs[$];
+    int run = 0;
+    int t = 300;
+    for (int m = 1; m <= 3; m++) begin
+      izs_job job = new();
+      izs_event got[$];
+      izs_event want[$];
+      bit cold = 0;
+      int unsigned series[Block];
+      job.m = m;
+      job.c = 0;
+      job.pass = 0;
+      job.snr_thr = 16'h0300;
+      job.vstart = m == 2 ? 1500 : 0;
+      job.vend = 2047;
+      for (int s = 0; s < Block; s++) begin
+        series[s] = 40000 + $urandom % 400;
+        if ((s % 97) < 1 + m) series[s] += 900 + $urandom % 2000;
+      end
+      model.trial_events(job, tr, t, series, got, cold);
+      // direct
+      for (int s = 0; s < Block; s++) begin
+        int tau = Block + s;
+        longint x = series[s], b, d, a, sigma;
+        longint k = longint'(Block) * m + s;
+        if (!job.data_at(t, tau)) begin
+          run = 0;
+          continue;
+        end
+        if (!base.has_out()) begin
+          base.add(16 * x);
+          run = 0;
+          continue;
+        end
+        b = base.out();
+        d = 16 * x - b;
+        a = scale.has_out() ? scale.out() : -1;
+        base.add(16 * x);
+        scale.add(d < 0 ? -d : d);
+        if (a < 0) begin
+          run = 0;
+          continue;
+        end
+        sigma = (a * 20534) / 16384;
+        if (sigma < 16) sigma = 16;
+        ys.push_back(d);
+        run++;
+        for (int i = 0; i < 9; i++) begin
+          int w = 1 << i;
+          longint sum = 0;
+          real mul = i % 2 == 0 ? 32768.0 * (1 << (i / 2)) : 23170.0 * (1 << ((i + 1) / 2));
+          longint rhs_div;
+          if (run < w || (w >= 16 && k % (w / 8) != w / 8 - 1)) continue;
+          for (int n = 0; n < w; n++) sum += ys[ys.size()-1-n];
+          rhs_div = sigma * longint'(mul);
+          if (sum * 256 * 32768 >= longint'(job.snr_thr) * rhs_div) begin
+            izs_event e = new();
+            longint q = (sum * 256 * 32768) / rhs_div;
+            e.trial = t;
+            e.tau = tau;
+            e.width = i;
+            e.snr = q > 65535 ? 65535 : int'(q);
+            want.push_back(e);
+          end
+        end
+      end
+      checks++;
+      events += want.size();
+      if (got.size() != want.size())
+        fail($sformatf("boxcar events of job %0d: model %0d direct %0d", m, got.size(), want.size()));
+      else
+        foreach (got[i])
+          if (got[i].tau != want[i].tau || got[i].width != want[i].width || got[i].snr != want[i].snr)
+            fail($sformatf("boxcar event %0d of job %0d: model %0d/%0d/%0d direct %0d/%0d/%0d", i, m,
+                           got[i].tau, got[i].width, got[i].snr, want[i].tau, want[i].width,
+                           want[i].snr));
+    end
+  endtask
+
+  // ZERO-DM RECIPROCAL
+  task automatic check_recip();
+    for (int n = 1; n <= Channels; n++) begin
+      longint want = longint'($floor(16777216.0 / n + 0.5));
+      checks++;
+      if (recip(n) != want) fail($sformatf("reciprocal of %0d: %0d, want %0d", n, recip(n), want));
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    build_tables();
+    check_recip();
+    check_chain();
+    check_peaks();
+    check_boxcars();
+    check_tree();
+    $display("model self-test: %0d checks, %0d boxcar events, %0d errors", checks, events, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("model self-test failed");
+    $finish;
+  end
+endmodule

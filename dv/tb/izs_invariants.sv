@@ -1,0 +1,269 @@
+// Bound checks of the engine's three dataflow invariants.
+module izs_invariants #(
+    parameter int MAX_BEAMS = 64
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [ 39:0] mem_base,
+    // scrunch to tree1
+    input logic         scr_valid,
+    input logic         scr_ready,
+    input logic [  5:0] scr_beam,
+    input logic [  1:0] scr_pass,
+    input logic [ 31:0] scr_blk,
+    input logic [  9:0] scr_pos,
+    input logic [  6:0] scr_beat,
+    input logic         scr_last,
+    input logic [ 79:0] scr_rows,
+    input logic [  7:0] scr_live,
+    input logic         scr_start,
+    input logic         scr_close,
+    // tree1 to writer
+    input logic         t1_valid,
+    input logic         t1_ready,
+    input logic [  5:0] t1_beam,
+    input logic [  1:0] t1_pass,
+    input logic [ 31:0] t1_blk,
+    input logic [  9:0] t1_pos,
+    input logic [  4:0] t1_trial,
+    input logic         t1_half,
+    input logic [255:0] t1_data,
+    input logic         t1_close,
+    // writer to scheduler
+    input logic         wb_valid,
+    input logic         wb_ready,
+    input logic         wb_kind,
+    input logic [  5:0] wb_beam,
+    input logic [  1:0] wb_pass,
+    input logic [ 31:0] wb_blk,
+    // memory port
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [ 39:0] m_axi_awaddr,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic [ 39:0] m_axi_araddr
+);
+  localparam int Buffers = MAX_BEAMS * 16;
+  localparam longint Region = longint'(MAX_BEAMS) << 25;
+
+  typedef int unsigned sums_t[32];
+
+  // TRIAL 0 STATE
+  sums_t sums[bit [49:0]];
+  bit [1:0] halves[bit [49:0]];
+
+  // ORDER STATE
+  longint last_k[MAX_BEAMS*4];
+  bit have_k[MAX_BEAMS*4];
+  int next_beat[MAX_BEAMS*4];
+
+  // BUFFER STATE
+  int pending[Buffers];
+  bit readable[Buffers];
+  int aw_keys[$];
+
+  // one flag per invariant, set for a cycle on a violation
+  bit dead_row_bad = 0;
+  bit trial0_bad = 0;
+  bit order_bad = 0;
+  bit read_bad = 0;
+  int trial0_checked = 0;
+  int reads_checked = 0;
+
+  function automatic bit [49:0] key_of(logic [5:0] beam, logic [1:0] pass, logic [31:0] blk,
+                                       logic [9:0] pos);
+    return {beam, pass, blk, pos};
+  endfunction
+
+  function automatic int buffer_of(logic [39:0] addr);
+    longint off = longint'(addr) - longint'(mem_base);
+    if (off < 0 || off >= Region) return -1;
+    return int'(off >> 21);
+  endfunction
+
+  always @(posedge clk) begin
+    dead_row_bad <= 0;
+    trial0_bad <= 0;
+    order_bad <= 0;
+    read_bad <= 0;
+    if (rst_n !== 1'b1) begin
+      sums.delete();
+      halves.delete();
+      aw_keys.delete();
+      foreach (have_k[i]) begin
+        have_k[i] = 0;
+        next_beat[i] = 0;
+      end
+      foreach (pending[i]) begin
+        pending[i] = 0;
+        readable[i] = 0;
+      end
+    end else begin
+      // rows into tree1: dead rows are zero, subband sums of pass 0 kept for trial 0
+      if (scr_valid === 1 && scr_ready === 1 && scr_close !== 1) begin
+        automatic int stream = scr_beam * 4 + scr_pass;
+        automatic bit [49:0] key = key_of(scr_beam, scr_pass, scr_blk, scr_pos);
+        if (scr_pass == 0 && (scr_beat == 0 || !sums.exists(key))) begin
+          sums_t zero;
+          foreach (zero[q]) zero[q] = 0;
+          sums[key] = zero;
+        end
+        for (int i = 0; i < 8; i++) begin
+          automatic int row = 8 * scr_beat + i;
+          if (!scr_live[i] && scr_rows[10*i+:10] != 0) begin
+            dead_row_bad <= 1;
+            $error("dead row %0d of beam %0d pass %0d block %0d sample %0d holds %0d", row,
+                   scr_beam, scr_pass, scr_blk, scr_pos, scr_rows[10*i+:10]);
+          end
+          if (scr_pass == 0) sums[key][row/32] += scr_rows[10*i+:10];
+        end
+        // beats of one sample in order, samples of a stream consecutive
+        if (scr_beat != next_beat[stream]) begin
+          order_bad <= 1;
+          $error("beam %0d pass %0d: row beat %0d where %0d was due", scr_beam, scr_pass, scr_beat,
+                 next_beat[stream]);
+        end
+        if ((scr_last === 1) != (scr_beat == 127)) begin
+          order_bad <= 1;
+          $error("beam %0d pass %0d: last flag on row beat %0d", scr_beam, scr_pass, scr_beat);
+        end
+        next_beat[stream] = scr_beat == 127 ? 0 : scr_beat + 1;
+        if (scr_last === 1) begin
+          automatic longint phase = longint'(scr_beam % (1 << scr_pass)) << (10 - scr_pass);
+          automatic longint k = longint'(scr_blk) * 1024 + scr_pos - phase;
+          if (scr_start !== 1 && !have_k[stream]) begin
+            order_bad <= 1;
+            $error("beam %0d pass %0d: sample %0d without a data start", scr_beam, scr_pass, k);
+          end else if (scr_start !== 1 && k != last_k[stream] + 1) begin
+            order_bad <= 1;
+            $error("beam %0d pass %0d: sample %0d follows %0d (lost or duplicated)", scr_beam,
+                   scr_pass, k, last_k[stream]);
+          end
+          last_k[stream] = k;
+          have_k[stream] = 1;
+        end
+      end
+      if (scr_valid === 1 && scr_ready === 1 && scr_close === 1) have_k[scr_beam*4+scr_pass] = 0;
+
+      // trial 0 out of tree1 equals the plain row sum of each subband
+      if (t1_valid === 1 && t1_ready === 1 && t1_close !== 1 && t1_trial == 0 && t1_pass == 0) begin
+        automatic bit [49:0] key = key_of(t1_beam, t1_pass, t1_blk, t1_pos);
+        if (!sums.exists(key)) begin
+          trial0_bad <= 1;
+          $error("trial 0 of beam %0d block %0d sample %0d leaves tree1 before its rows", t1_beam,
+                 t1_blk, t1_pos);
+        end else begin
+          for (int i = 0; i < 16; i++) begin
+            automatic int q = 16 * t1_half + i;
+            if (t1_data[16*i+:16] != 16'(sums[key][q])) begin
+              trial0_bad <= 1;
+              $error("trial 0 of beam %0d block %0d sample %0d subband %0d: %0d, row sum %0d",
+                     t1_beam, t1_blk, t1_pos, q, t1_data[16*i+:16], sums[key][q]);
+            end
+          end
+          trial0_checked++;
+          halves[key][t1_half] = 1;
+          if (halves[key] == 2'b11) begin
+            sums.delete(key);
+            halves.delete(key);
+          end
+        end
+      end
+
+      // buffers: writes outstanding until their B, readable once the writer reports the block done
+      if (m_axi_awvalid === 1 && m_axi_awready === 1) begin
+        automatic int key = buffer_of(m_axi_awaddr);
+        aw_keys.push_back(key);
+        if (key >= 0) begin
+          pending[key]++;
+          readable[key] = 0;
+        end
+      end
+      if (m_axi_bvalid === 1 && m_axi_bready === 1 && aw_keys.size() > 0) begin
+        automatic int key = aw_keys.pop_front();
+        if (key >= 0) pending[key]--;
+      end
+      if (wb_valid === 1 && wb_ready === 1 && wb_kind === 1) begin
+        automatic int key = (wb_beam * 4 + wb_pass) * 4 + wb_blk % 4;
+        if (pending[key] != 0) begin
+          read_bad <= 1;
+          $error("beam %0d pass %0d block %0d reported done with %0d writes awaiting B", wb_beam,
+                 wb_pass, wb_blk, pending[key]);
+        end
+        readable[key] = 1;
+      end
+      if (m_axi_arvalid === 1 && m_axi_arready === 1) begin
+        automatic int key = buffer_of(m_axi_araddr);
+        if (key >= 0) begin
+          reads_checked++;
+          if (!readable[key] || pending[key] != 0) begin
+            read_bad <= 1;
+            $error("read of buffer %0d (beam %0d pass %0d slot %0d) at %h before the writer's last B",
+                   key, key / 16, (key / 4) % 4, key % 4, m_axi_araddr);
+          end
+        end
+      end
+    end
+  end
+
+  // INVARIANTS
+  a_dead_rows_zero :
+  assert property (@(posedge clk) !dead_row_bad);
+  a_trial0_is_row_sum :
+  assert property (@(posedge clk) !trial0_bad);
+  a_one_block_per_spectrum :
+  assert property (@(posedge clk) !order_bad);
+  a_read_after_last_b :
+  assert property (@(posedge clk) !read_bad);
+
+  final
+    $display("invariants: trial 0 checked on %0d tree1 beats, %0d buffer reads checked",
+             trial0_checked, reads_checked);
+endmodule
+
+bind izs_top izs_invariants #(
+    .MAX_BEAMS(MAX_BEAMS)
+) u_invariants (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mem_base(tb_top.rif.mem_base),
+    .scr_valid(scr_valid),
+    .scr_ready(scr_ready),
+    .scr_beam(scr_beam),
+    .scr_pass(scr_pass),
+    .scr_blk(scr_blk),
+    .scr_pos(scr_pos),
+    .scr_beat(scr_beat),
+    .scr_last(scr_last),
+    .scr_rows(scr_rows),
+    .scr_live(scr_live),
+    .scr_start(scr_start),
+    .scr_close(scr_close),
+    .t1_valid(t1_valid),
+    .t1_ready(t1_ready),
+    .t1_beam(t1_beam),
+    .t1_pass(t1_pass),
+    .t1_blk(t1_blk),
+    .t1_pos(t1_pos),
+    .t1_trial(t1_trial),
+    .t1_half(t1_half),
+    .t1_data(t1_data),
+    .t1_close(t1_close),
+    .wb_valid(wb_valid),
+    .wb_ready(wb_ready),
+    .wb_kind(wb_kind),
+    .wb_beam(wb_beam),
+    .wb_pass(wb_pass),
+    .wb_blk(wb_blk),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_araddr(m_axi_araddr)
+);

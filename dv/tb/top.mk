@@ -1,0 +1,22 @@
+# TOP-LEVEL TESTS
+# The engine starts from register values drawn from the seed.
+TOP_START = $(call sim_random_state,izs_top)
+
+TESTS += top_model_selftest top_axi_mem_selftest top_pass0 top_beams top_wideband top_masked top_reset top_slverr top_decimated \
+  top_framing top_storm top_reconfig top_linerate top_stall
+QUICK_TESTS += top_model_selftest top_axi_mem_selftest top_pass0 top_beams
+
+$(eval $(call sim_test,top_model_selftest,dv/model/izs_model_selftest.f,izs_model_selftest,))
+$(eval $(call sim_test,top_axi_mem_selftest,dv/tb/izs_tb_axi_selftest.f,izs_tb_axi_selftest,))
+$(eval $(call sim_test,top_pass0,$(TB_F),tb_top,+TEST=pass0 $(TOP_START)))
+$(eval $(call sim_test,top_beams,$(TB_F),tb_top,+TEST=beams $(TOP_START)))
+$(eval $(call sim_test,top_wideband,$(TB_F),tb_top,+TEST=wideband $(TOP_START)))
+$(eval $(call sim_test,top_masked,$(TB_F),tb_top,+TEST=masked $(TOP_START)))
+$(eval $(call sim_test,top_reset,$(TB_F),tb_top,+TEST=reset $(TOP_START)))
+$(eval $(call sim_test,top_slverr,$(TB_F),tb_top,+TEST=slverr $(TOP_START)))
+$(eval $(call sim_test,top_decimated,$(TB_F),tb_top,+TEST=decimated $(TOP_START)))
+$(eval $(call sim_test,top_framing,$(TB_F),tb_top,+TEST=framing $(TOP_START)))
+$(eval $(call sim_test,top_storm,$(TB_F),tb_top,+TEST=storm $(TOP_START)))
+$(eval $(call sim_test,top_reconfig,$(TB_F),tb_top,+TEST=reconfig $(TOP_START)))
+$(eval $(call sim_test,top_linerate,$(TB_F),tb_top,+TEST=linerate $(TOP_START)))
+$(eval $(call sim_test,top_stall,$(TB_F),tb_top,+TEST=stall $(TOP_START)))
