@@ -92,3 +92,6 @@ clean:
 .PHONY: mutants
 mutants:
 	python3 scripts/run_mutants.py --root $(BUILD)/mutants --seed $(SEED)
+
+# OUTSIDE CI
+-include dv/accuracy/accuracy.mk
