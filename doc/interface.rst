@@ -1058,10 +1058,15 @@ A job is shed only before its last tile is read, and records leave only
 after the search completes, so a shed job has never sent a record. Each
 shed job counts in ``CNT_SHED`` and raises ``SHED``. Per (beam, pass) the
 block keeps the number of blocks shed since the last SHED summary and the
-first of them. While that number is non-zero, a SHED summary is sent
-between record groups, and the number restarts at zero. Which jobs are
-shed under overload depends on timing, so a testbench accounts for every
-block through a job summary or a SHED summary and does not predict which.
+block index of the first of them in shed order (the earliest shed, which
+need not be the lowest block index). While that number is non-zero, a
+SHED summary is sent between record groups, and the number restarts at
+zero. The blocks counted by one SHED summary need not be consecutive,
+because a hard shed of an older running job can follow a soft shed of a
+newer queued one. Which jobs are shed under overload depends on timing,
+so a testbench accounts for the blocks of each (beam, pass) by count:
+every block without a job summary of its own is counted by exactly one
+SHED summary of that (beam, pass), and the counts add up.
 
 Records
 -------
@@ -1133,10 +1138,11 @@ Records are 128 bits. Every record has these common fields:
      - sample
      - native sample index of block m's first position,
        2^p (1,024 m - c) + phi, as 48-bit two's complement (negative for
-       block 0 when c > 0). With SHED, that of the first shed block.
+       block 0 when c > 0). With SHED, that of the first block shed in shed
+       order.
    * - [111:80]
      - block
-     - pass block index m, or with SHED the first shed block
+     - pass block index m, or with SHED the first block shed in shed order
    * - [122:112]
      - live
      - the job's live-row count, 0 with SHED
