@@ -261,6 +261,16 @@ Memory port
    DECERR (3) is an error, and OKAY and EXOKAY are success. A read burst is
    in error if any of its beats is.
 
+   Carry-record writes and block-buffer bursts share the write address
+   channel. When both wait, a carry record is followed by a block burst,
+   and a carry record goes out no later than after the last burst of the
+   group being written. It may also go out between two bursts of that
+   group.
+
+   Tile reads and carry-record reads share the read address channel and
+   its IDs. In a cycle where both are ready to issue, the read goes to
+   the kind that was not chosen the last time both were ready.
+
 Register port
    Every access completes in the ACCESS phase with ``s_apb_pready`` high.
    Scalar registers complete with at most one wait state. Table accesses
