@@ -224,6 +224,8 @@ module tb_wdma;
   int n_carry = 0;
   bit x_idle = 0;
   bit wb_hold = 0;
+  bit turns_mode = 0;
+  int carry_gap_pct = 20;
 
   stream_t streams[$];
   block_t done_q[MAX_BEAMS][4][$];
@@ -248,10 +250,59 @@ module tb_wdma;
   addr_t aw_q[$];
   int aw_len_q[$];
 
+  // WRITE ADDRESS TURNS
+  // A group's command reaches the burst engine a few cycles after its last beat is taken, so a
+  // group counts as waiting only this many cycles after it is complete.
+  localparam int TURN_SLACK = 100;
+  int open_group[int];  // (beam, pass) -> group being filled
+  int open_pages[int];
+  int open_page[int];
+  int group_bursts[int];  // complete groups not yet fully on the address channel
+  longint group_done_at[int];
+  longint carry_end_q[$];  // cycle in which each carry record's last beat was taken
+  bit carry_stop = 0;
+  int aw_carries = 0;
+  bit prev_aw_carry = 0;
+  bit prev_aw_seen = 0;
+  int cur_group = -1;
+  int cur_left = 0;
+  int turns_taken = 0;
+  int starts_checked = 0;
+  int mid_group_carries = 0;
+
   function automatic addr_t block_addr(int beam, int pass, int slot, int trial, int pos, int half);
     return MEM_BASE + ((((((addr_t'(beam) * 4 + addr_t'(pass)) * 4 + addr_t'(slot)) * 32 +
                          addr_t'(trial)) * 1024 + addr_t'(pos)) * 64) + addr_t'(half * 32));
   endfunction
+
+  function automatic int group_id(int beam, int pass, int slot, int pos);
+    int k = (slot * 1024 + pos - beam % 8 + 4096) % 4096;
+    return ((beam * 4 + pass) << 9) | (k >> 3);
+  endfunction
+
+  task automatic group_complete(int stream);
+    int id = open_group[stream];
+    group_bursts[id] = (stream % 4 == 0 ? 32 : 16) * open_pages[stream];
+    group_done_at[id] = cycle;
+    open_group.delete(stream);
+  endtask
+
+  task automatic group_sample(int beam, int pass, int slot, int pos);
+    int stream = beam * 4 + pass;
+    int id = group_id(beam, pass, slot, pos);
+    int page = (slot * 1024 + pos) >> 6;
+    if (!open_group.exists(stream)) begin
+      open_group[stream] = id;
+      open_pages[stream] = 1;
+      open_page[stream]  = page;
+    end else if (open_group[stream] != id) begin
+      $fatal(1, "testbench lost track of the group of beam %0d pass %0d", beam, pass);
+    end else if (open_page[stream] != page) begin
+      open_pages[stream]++;
+      open_page[stream] = page;
+    end
+    if ((pos - beam % 8 + 8) % 8 == 7) group_complete(stream);
+  endtask
 
   function automatic data_t random_beat();
     data_t d;
@@ -358,6 +409,7 @@ module tb_wdma;
       beats_sent++;
       put_beat();
     end
+    if (turns_mode) group_sample(st.beam, st.pass, st.blk % 4, st.pos);
     st.pos++;
     if (st.pos == 1024) begin
       done_q[st.beam][st.pass].push_back(st.cur);
@@ -383,6 +435,7 @@ module tb_wdma;
     t1_close = 1;
     t1_close_any = 1;
     put_beat();
+    if (turns_mode && open_group.exists(st.beam * 4 + st.pass)) group_complete(st.beam * 4 + st.pass);
     if (st.have_block) begin
       done_q[st.beam][st.pass].push_back(st.cur);
       st.have_block = 0;
@@ -432,7 +485,7 @@ module tb_wdma;
     for (int beat = 0; beat < 8; beat++) begin
       data_t d = random_beat();
       @(negedge clk);
-      while (int'($urandom % 100) < 20) @(negedge clk);
+      while (int'($urandom % 100) < carry_gap_pct) @(negedge clk);
       cw_valid = 1;
       cw_addr = base;
       cw_beat = 3'(beat);
@@ -445,6 +498,7 @@ module tb_wdma;
       cw_valid <= 0;
       if (x_idle) cw_unknown();
     end
+    carry_end_q.push_back(cycle);
     carry_sent++;
   endtask
 
@@ -541,6 +595,72 @@ module tb_wdma;
     end
   end
 
+  // TURN MONITOR
+  // +TURNS: carry records are on offer back to back for the whole run. After a carry record a
+  // waiting block burst must come next, and a new group must not start straight after the
+  // previous group while a carry record waits.
+  always @(posedge clk) begin
+    if (rst_n && turns_mode && awvalid && awready) begin
+      if (awaddr >= CARRY_BASE) begin
+        if (prev_aw_seen && prev_aw_carry) begin
+          longint prev_end;
+          bit block_waiting;
+          prev_end = carry_end_q[aw_carries-1];
+          block_waiting = cur_group >= 0;
+          foreach (group_done_at[id]) begin
+            if (group_done_at[id] + TURN_SLACK <= prev_end) block_waiting = 1;
+          end
+          if (block_waiting) begin
+            $error("carry record %0d follows a carry record while block bursts wait", aw_carries);
+            errors++;
+          end
+        end else if (prev_aw_seen && cur_group < 0) begin
+          bit block_waiting;
+          block_waiting = 0;
+          foreach (group_done_at[id]) begin
+            if (group_done_at[id] + TURN_SLACK <= cycle) block_waiting = 1;
+          end
+          if (block_waiting) turns_taken++;
+        end
+        if (cur_group >= 0) mid_group_carries++;
+        aw_carries++;
+        prev_aw_carry = 1;
+      end else begin
+        addr_t rel;
+        int beam;
+        int id;
+        rel  = awaddr - MEM_BASE;
+        beam = int'(rel >> 25);
+        id   = group_id(beam, int'((rel >> 23) & 3), int'((rel >> 21) & 3), int'((rel >> 6) & 1023));
+        if (cur_group >= 0 && id != cur_group) begin
+          $error("burst of group %h inside group %h", id, cur_group);
+          errors++;
+        end else if (cur_group < 0) begin
+          if (!group_bursts.exists(id)) begin
+            $error("burst at %h belongs to no complete group", awaddr);
+            errors++;
+          end else begin
+            if (prev_aw_seen && !prev_aw_carry && !carry_stop) begin
+              $error("group %h starts right after the previous group while a carry record waits", id);
+              errors++;
+            end
+            if (prev_aw_seen && prev_aw_carry) starts_checked++;
+            cur_group = id;
+            cur_left = group_bursts[id];
+            group_bursts.delete(id);
+            group_done_at.delete(id);
+          end
+        end
+        if (cur_group >= 0) begin
+          cur_left--;
+          if (cur_left == 0) cur_group = -1;
+        end
+        prev_aw_carry = 0;
+      end
+      prev_aw_seen = 1;
+    end
+  end
+
   // EVENT MONITOR
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -619,12 +739,19 @@ module tb_wdma;
     if (!$value$plusargs("W_READY=%d", w_ready_rate)) w_ready_rate = 100;
     if ($test$plusargs("XIDLE")) x_idle = 1;
     if ($test$plusargs("WB_HOLD")) wb_hold = 1;
+    if ($test$plusargs("TURNS")) turns_mode = 1;
     void'($urandom(seed));
     if (x_idle) begin
       t1_unknown();
       cw_unknown();
     end
     if (rate_mode) u_mem.w_ready_pct = w_ready_rate;
+    if (turns_mode) begin
+      // the write data channel runs at half rate, so complete groups queue up behind it
+      carry_gap_pct = 0;
+      u_mem.aw_ready_pct = 70;
+      u_mem.w_ready_pct = 40;
+    end
     if (random_mode) begin
       t1_gap_pct = 30;
       wb_ready_pct = 80;
@@ -646,6 +773,15 @@ module tb_wdma;
             add_stream(b, 0, 0);
             start_episode(b, 1000, 2000);
           end
+        end else if (turns_mode) begin
+          // groups of six streams end at different phases and queue up behind the slow channel
+          add_stream(0, 0, 0);
+          add_stream(1, 0, 1);
+          add_stream(2, 1, 3);
+          add_stream(3, 0, 2);
+          add_stream(5, 2, 0);
+          add_stream(7, 3, 1);
+          for (int i = 0; i < 6; i++) start_episode(i, i == 2 ? 1000 : 0, 150);
         end else if (!random_mode) begin
           add_stream(5, 0, 0);
           add_stream(3, 1, 7);
@@ -683,6 +819,11 @@ module tb_wdma;
         driver_done = 1;
       end
       begin
+        while (turns_mode && !carry_stop) begin
+          send_carry();
+          carry_stop = driver_done && open_group.size() == 0 && group_bursts.size() == 0 &&
+                       cur_group < 0;
+        end
         for (int i = 0; i < n_carry; i++) begin
           repeat ($urandom % 200) @(posedge clk);
           while (carry_pause) @(posedge clk);
@@ -726,6 +867,14 @@ module tb_wdma;
       errors++;
     end
     if (u_mem.protocol_errors != 0) errors++;
+    if (turns_mode) begin
+      $display("wdma: %0d carry turns between groups, %0d group starts after a carry, %0d carry records inside a group",
+               turns_taken, starts_checked, mid_group_carries);
+      if (turns_taken < 10 || starts_checked < 10) begin
+        $error("too few turns under contention to check the rule");
+        errors++;
+      end
+    end
     $display("wdma: tree1 beats accepted on %0d of %0d offered cycles (%0.3f per cycle)", taken,
              offered, real'(taken) / real'(offered));
     // A pass-0 tree of tree1 gives 64 beats in 160 cycles.

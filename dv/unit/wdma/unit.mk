@@ -10,3 +10,5 @@ TESTS += wdma_xstart
 $(eval $(call sim_test,wdma_xstart,dv/unit/wdma/files.f,tb_wdma,+RANDOM +XIDLE))
 TESTS += wdma_wb_hold
 $(eval $(call sim_test,wdma_wb_hold,dv/unit/wdma/files.f,tb_wdma,+RANDOM +WB_HOLD))
+TESTS += wdma_turns
+$(eval $(call sim_test,wdma_turns,dv/unit/wdma/files.f,tb_wdma,+TURNS))
