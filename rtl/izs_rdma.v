@@ -24,6 +24,10 @@ module izs_rdma #(
     input  wire                   tc_last_tile,
     input  wire                   tc_cold,
 
+    // HARD SHED
+    input wire                  kill_valid,
+    input wire [`IZS_TAG_W-1:0] kill_tag,
+
     // TILE STATUS TO SCHEDULER
     output wire                  rf_valid,
     output wire [`IZS_TAG_W-1:0] rf_tag,
@@ -99,6 +103,7 @@ module izs_rdma #(
   localparam AR_W = ID_W + ADDR_W + 8;
   localparam CR_W = TAG_W + 5 + 5 + 3 + DATA_W + 2;
   localparam CR_DEPTH = 4;
+  localparam TAGS = 1 << TAG_W;
 
   wire [1:0] unused_level_1;
   wire [1:0] unused_level_2;
@@ -181,6 +186,36 @@ module izs_rdma #(
   // bits stay unread.
   wire unused_cmd = ^{tc_blk, tile_q_data[0], carry_q_data[2*TPOS_W+5:1]};
 
+  // KILLED TAGS
+  // A killed job's queued tiles still fill tree2 and send their carry records, but from zeros
+  // and cold starts, because the writer may already be refilling the buffers they would read.
+  // The scheduler kills a tag only after its last command was accepted and reuses it only after
+  // the job end, so the next command of that tag starts a new job.
+  reg [TAGS-1:0] killed_reg;
+  reg [TAGS-1:0] killed_next;
+
+  always @* begin
+    killed_next = killed_reg;
+    if (tc_valid && tc_ready) begin
+      killed_next[tc_tag] = 1'b0;
+    end
+    if (kill_valid) begin
+      killed_next[kill_tag] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      killed_reg <= {TAGS{1'b0}};
+    end else begin
+      killed_reg <= killed_next;
+    end
+  end
+
+  wire tile_killed = killed_reg[tile_tag];
+  wire carry_killed = killed_reg[carry_tag];
+  wire carry_skip = carry_cold || carry_killed;
+
   // BASE ADDRESSES
   reg [PAGE_W-1:0] mem_page_reg;
   reg [PAGE_W-1:0] carry_page_reg;
@@ -247,6 +282,7 @@ module izs_rdma #(
   wire [TPOS_W-1:0] walk_first = {1'b0, walk_group, 3'b000};
   wire [TPOS_W-1:0] walk_last = {1'b0, walk_group, 3'b111};
   wire walk_outside = walk_last < tile_vstart || walk_first > tile_vend;
+  wire walk_zero = walk_outside || tile_killed;
   reg [7:0] walk_zmask;
   integer i;
 
@@ -269,7 +305,7 @@ module izs_rdma #(
   ) u_zero_q (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(walk_on && walk_outside),
+      .s_valid(walk_on && walk_zero),
       .s_ready(zq_ready),
       .s_data(walk_group),
       .m_valid(zq_valid),
@@ -286,13 +322,13 @@ module izs_rdma #(
 
   // READ ISSUE
   // Tile and carry reads share the ID pool and the address queue, and take turns when both wait.
-  wire tile_req = walk_on && !walk_outside && id_avail && ar_ready;
-  wire carry_req = carry_on && !carry_cold && id_avail && ar_ready;
+  wire tile_req = walk_on && !walk_zero && id_avail && ar_ready;
+  wire carry_req = carry_on && !carry_skip && id_avail && ar_ready;
   reg turn_carry_reg;
   wire issue_tile = tile_req && !(carry_req && turn_carry_reg);
   wire issue_carry = carry_req && !issue_tile;
-  wire walk_step = issue_tile || (walk_on && walk_outside && zq_ready);
-  wire carry_step = issue_carry || (carry_on && carry_cold);
+  wire walk_step = issue_tile || (walk_on && walk_zero && zq_ready);
+  wire carry_step = issue_carry || (carry_on && carry_skip);
 
   assign ar_push = issue_tile || issue_carry;
 
@@ -579,7 +615,7 @@ module izs_rdma #(
         ring_rd_reg <= ring_rd_reg + 1'b1;
         slot_done_reg[ring_rd_reg] <= 1'b0;
       end
-      if (carry_step && carry_cold) begin
+      if (carry_step && carry_skip) begin
         slot_done_reg[ring_wr_reg] <= 1'b1;
       end
       if (r_carry_beat && r_last) begin
@@ -592,7 +628,7 @@ module izs_rdma #(
     if (carry_step) begin
       slot_tag_reg[ring_wr_reg]  <= carry_tag;
       slot_tile_reg[ring_wr_reg] <= carry_tile;
-      slot_cold_reg[ring_wr_reg] <= carry_cold;
+      slot_cold_reg[ring_wr_reg] <= carry_skip;
       slot_err_reg[ring_wr_reg]  <= 1'b0;
     end
     if (r_carry_beat && r_last) begin

@@ -685,6 +685,8 @@ module izs_top #(
       .tc_vend(tc_vend),
       .tc_last_tile(tc_last_tile),
       .tc_cold(tc_cold),
+      .kill_valid(kill_valid),
+      .kill_tag(kill_tag),
       .rf_valid(rf_valid),
       .rf_tag(rf_tag),
       .rf_last_tile(rf_last_tile),
