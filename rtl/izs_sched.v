@@ -213,8 +213,17 @@ module izs_sched #(
   wire open_shed_any = take_open && (shed_cur || shed_prev);
   wire kill_cur_now = take_open && shed_cur && kill_cur_hit;
   wire kill_prev_now = take_open && shed_prev && kill_prev_hit;
-  wire [TAGS-1:0] kill_now_mask = ({{(TAGS - 1) {1'b0}}, kill_cur_now} << kill_cur_tag) |
-                                  ({{(TAGS - 1) {1'b0}}, kill_prev_now} << kill_prev_tag);
+  reg [TAGS-1:0] kill_now_mask;
+
+  always @* begin
+    kill_now_mask = {TAGS{1'b0}};
+    if (kill_cur_now) begin
+      kill_now_mask[kill_cur_tag] = 1'b1;
+    end
+    if (kill_prev_now) begin
+      kill_now_mask[kill_prev_tag] = 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -543,13 +552,22 @@ module izs_sched #(
     end
   end
 
+  reg [TAGS-1:0] kill_pend_next;
+
+  always @* begin
+    kill_pend_next = kill_pend_reg;
+    if (kill_pick_any) begin
+      kill_pend_next[kill_pick] = 1'b0;
+    end
+    kill_pend_next = kill_pend_next | kill_now_mask;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       kill_pend_reg  <= {TAGS{1'b0}};
       kill_valid_reg <= 1'b0;
     end else begin
-      kill_pend_reg <= (kill_pend_reg & ~({{(TAGS - 1) {1'b0}}, kill_pick_any} << kill_pick)) |
-          kill_now_mask;
+      kill_pend_reg  <= kill_pend_next;
       kill_valid_reg <= kill_pick_any;
     end
     kill_tag_reg   <= kill_pick;
