@@ -25,6 +25,7 @@ module tb_rdma;
     bit tile_err[256];  // injected error per tile burst
     bit carry_err[32];
     bit expect_err;
+    int uid;
   } cmd_t;
 
   logic clk = 1'b0;
@@ -45,6 +46,8 @@ module tb_rdma;
   logic [11:0] tc_vend;
   logic tc_last_tile;
   logic tc_cold;
+  logic kill_valid = 1'b0;
+  logic [3:0] kill_tag = 4'd0;
   logic rf_valid;
   logic [3:0] rf_tag;
   logic rf_last_tile;
@@ -111,6 +114,8 @@ module tb_rdma;
       .tc_vend(tc_vend),
       .tc_last_tile(tc_last_tile),
       .tc_cold(tc_cold),
+      .kill_valid(kill_valid),
+      .kill_tag(kill_tag),
       .rf_valid(rf_valid),
       .rf_tag(rf_tag),
       .rf_last_tile(rf_last_tile),
@@ -201,6 +206,9 @@ module tb_rdma;
   int cr_ready_pct = 100;
   int tc_gap_pct = 0;
   int free_delay_max = 0;
+  bit kill_mode = 0;
+  bit free_hold = 0;  // tree2 keeps both halves busy
+  bit cr_hold = 0;  // the back end takes no carry record
   int errors = 0;
   longint cycle = 0;
 
@@ -218,6 +226,19 @@ module tb_rdma;
   int carry_beat = 0;
   int rd_err_events = 0;
   int expected_rd_err_events = 0;
+
+  // READ ADDRESS TURNS
+  bit turns_mode = 0;
+  cmd_t taken_q[$];  // every command taken, in order
+  longint id_free_at[64];  // cycle of the last RLAST of each ID
+  longint records_at[$];  // cycle in which each carry record was delivered
+  longint free_low_at = 0;  // last cycle with a tree2 half not free
+  int tile_reads = 0;
+  int carry_reads = 0;
+  bit prev_both = 0;
+  bit prev_carry = 0;
+  int pairs_checked = 0;
+  int pairs_skipped = 0;
 
   function automatic logic [ADDR_W-1:0] tile_addr(cmd_t c, int pos, int half);
     logic [1:0] slot = pos < 1024 ? c.slot_prev : c.slot_cur;
@@ -269,6 +290,7 @@ module tb_rdma;
       endcase
     end
     c.expect_err = 0;
+    c.uid = index;
     for (int g = 0; g < 256; g++) c.tile_err[g] = 0;
     for (int t = 0; t < 32; t++) c.carry_err[t] = 0;
     if (random_mode && ($urandom % 3) == 0) begin
@@ -338,6 +360,7 @@ module tb_rdma;
         end
         sent_q.push_back(pending_q[0]);
         carry_q.push_back(pending_q[0]);
+        taken_q.push_back(pending_q[0]);
         pending_q.pop_front();
         tc_valid <= 0;
         if (x_idle) tc_unknown();
@@ -376,7 +399,7 @@ module tb_rdma;
         t2_hi_free <= 0;
         lo_wait = free_delay_max > 0 ? int'($urandom % free_delay_max) : 0;
         hi_wait = lo_wait + (free_delay_max > 0 ? int'($urandom % free_delay_max) : 0);
-      end else begin
+      end else if (!free_hold) begin
         if (lo_wait > 0) lo_wait--;
         else t2_lo_free <= 1;
         if (hi_wait > 0) hi_wait--;
@@ -410,7 +433,7 @@ module tb_rdma;
           end
           seen[pos][f_half] = 1;
           fill_count++;
-          if (!in_range(c, pos)) expect_data = '0;
+          if (!in_range(c, pos) || zeroed(c, pos / 8)) expect_data = '0;
           else expect_data = u_mem.peek(tile_addr(c, pos, int'(f_half)));
           if (!c.tile_err[pos/8] && f_data !== expect_data) begin
             $error("fill data mismatch at tile %0d pos %0d half %0d", c.tile, pos, f_half);
@@ -458,6 +481,67 @@ module tb_rdma;
     end
   end
 
+  // TURN MONITOR
+  // +TURNS: a walker is surely ready for its next read while its current command has issued at
+  // least one read and not all of them (256 tile bursts, 32 carry records). Two neighbouring reads
+  // issued while both walkers were ready must differ in kind. A read can be chosen no earlier
+  // than the RLAST that freed its ID, and the ready conditions that depend on time (tree2 halves
+  // free, carry ring not full) are judged from that cycle.
+  function automatic int records_by(longint at);
+    int n = records_at.size();
+    while (n > 0 && records_at[n-1] > at) n--;
+    return n;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && turns_mode) begin
+      if (!t2_lo_free || !t2_hi_free) free_low_at = cycle;
+      if (rvalid && rready && rlast) id_free_at[rid] = cycle;
+      if (cr_valid && cr_ready && cr_beat == 3'd7) records_at.push_back(cycle);
+      if (arvalid && arready) begin
+        bit is_carry;
+        bit both;
+        longint earliest;
+        cmd_t c;
+        is_carry = araddr >= CARRY_BASE;
+        earliest = id_free_at[arid];
+        both = tile_reads % 256 != 0 && carry_reads % 32 != 0;
+        if (both && (earliest <= free_low_at || carry_reads - records_by(earliest) >= 32)) begin
+          both = 0;
+          pairs_skipped++;
+        end
+        if (both && prev_both) begin
+          pairs_checked++;
+          if (is_carry == prev_carry) begin
+            $error("%s read follows a %s read while both kinds were ready (tile %0d, carry %0d)",
+                   is_carry ? "carry" : "tile", prev_carry ? "carry" : "tile", tile_reads,
+                   carry_reads);
+            errors++;
+          end
+        end
+        if (is_carry) begin
+          c = taken_q[carry_reads/32];
+          if (araddr != carry_addr(c, carry_reads % 32, 0) || c.cold) begin
+            $error("carry read %0d at %h, expected %h", carry_reads, araddr,
+                   carry_addr(c, carry_reads % 32, 0));
+            errors++;
+          end
+          carry_reads++;
+        end else begin
+          c = taken_q[tile_reads/256];
+          if (araddr != tile_addr(c, 8 * (tile_reads % 256), 0)) begin
+            $error("tile read %0d at %h, expected %h", tile_reads, araddr,
+                   tile_addr(c, 8 * (tile_reads % 256), 0));
+            errors++;
+          end
+          tile_reads++;
+        end
+        prev_both = both;
+        prev_carry = is_carry;
+      end
+    end
+  end
+
   // CARRY CHECK
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -475,8 +559,9 @@ module tb_rdma;
                    cr_tile, c.tile, cr_trial, carry_trial);
             errors++;
           end
-          if (c.cold || c.carry_err[carry_trial]) begin
-            if (cr_beat !== 3'd7 || cr_cold !== c.cold || cr_err !== c.carry_err[carry_trial]) begin
+          if (c.cold || c.carry_err[carry_trial] || skipped(c, carry_trial)) begin
+            if (cr_beat !== 3'd7 || cr_cold !== (c.cold || skipped(c, carry_trial)) ||
+                cr_err !== c.carry_err[carry_trial]) begin
               $error("short carry record wrong: beat %0d cold %0d err %0d", cr_beat, cr_cold,
                      cr_err);
               errors++;
@@ -502,9 +587,153 @@ module tb_rdma;
           end
         end
       end
-      cr_ready <= int'($urandom % 100) < cr_ready_pct;
+      cr_ready <= !cr_hold && int'($urandom % 100) < cr_ready_pct;
     end
   end
+
+  // KILL MODEL
+  // A read counts as issued before the kill when its address handshake comes at most one edge
+  // after the edge that samples the kill, which covers the address slice with ARREADY always
+  // high. Every later read of a killed command is an error, and the burst or
+  // record it would have read is expected as zeros or as a cold record.
+  bit killed_uid[int];
+  bit issued[longint];  // uid * 512 + burst, or uid * 512 + 256 + trial
+  int kill_edge = -1;
+  int edge_count = 0;
+  int kills_done = 0;
+
+  function automatic bit zeroed(cmd_t c, int g);
+    return killed_uid.exists(c.uid) && !issued.exists(longint'(c.uid) * 512 + g);
+  endfunction
+
+  function automatic bit skipped(cmd_t c, int t);
+    return killed_uid.exists(c.uid) && !issued.exists(longint'(c.uid) * 512 + 256 + t);
+  endfunction
+
+  always @(posedge clk) begin
+    edge_count++;
+    if (rst_n && kill_valid) begin
+      kill_edge = edge_count;
+      foreach (sent_q[i]) if (sent_q[i].tag == kill_tag) killed_uid[sent_q[i].uid] = 1;
+      foreach (carry_q[i]) if (carry_q[i].tag == kill_tag) killed_uid[carry_q[i].uid] = 1;
+    end
+    if (kill_mode && rst_n && arvalid && arready) begin
+      logic [ADDR_W-1:0] offset;
+      int beam;
+      int found;
+      longint key;
+      found = 0;
+      if (araddr >= CARRY_BASE) begin
+        offset = araddr - CARRY_BASE;
+        beam = int'(offset >> 20);
+        foreach (carry_q[i]) begin
+          if (found == 0 && int'(carry_q[i].beam) == beam &&
+              carry_q[i].tile == offset[17:13]) begin
+            key = longint'(carry_q[i].uid) * 512 + 256 + int'(offset[12:8]);
+            found = 1;
+            if (killed_uid.exists(carry_q[i].uid) && edge_count > kill_edge + 1) found = 2;
+          end
+        end
+      end else begin
+        offset = araddr - MEM_BASE;
+        beam = int'(offset >> 25);
+        foreach (sent_q[i]) begin
+          if (found == 0 && int'(sent_q[i].beam) == beam && sent_q[i].tile == offset[20:16]) begin
+            key = longint'(sent_q[i].uid) * 512 +
+                (offset[22:21] == sent_q[i].slot_cur ? 128 : 0) + int'(offset[15:9]);
+            found = 1;
+            if (killed_uid.exists(sent_q[i].uid) && edge_count > kill_edge + 1) found = 2;
+          end
+        end
+      end
+      if (kill_mode && found == 0) begin
+        $error("read of %h matches no command", araddr);
+        errors++;
+      end
+      if (found == 2) begin
+        $error("read of %h for a killed tag %0d cycles after the kill", araddr,
+               edge_count - kill_edge);
+        errors++;
+      end
+      if (found == 1) issued[key] = 1;
+    end
+  end
+
+  task automatic kill_job(logic [3:0] tag);
+    kill_valid <= 1'b1;
+    kill_tag   <= tag;
+    @(posedge clk);
+    kill_valid <= 1'b0;
+    kill_tag   <= 4'($urandom);
+  endtask
+
+  // Each round queues two or three jobs of distinct beams behind busy tree2 halves and a held
+  // carry stream, lets some bursts out in random mode, kills one job whose commands were all
+  // accepted, and drains. Tags repeat across rounds, so a killed tag must read again later.
+  task automatic kill_round(int round, ref int next_uid);
+    int jobs;
+    int tiles[3];
+    logic [3:0] tags[3];
+    int victim;
+    int first;
+    int accepted;
+    cmd_t c;
+    jobs = 2 + int'($urandom % 2);
+    first = next_uid;
+    for (int j = 0; j < jobs; j++) begin
+      tags[j]  = 4'(j + 4 * (round % 2));
+      tiles[j] = 1 + int'($urandom % 2);
+      for (int k = 0; k < tiles[j]; k++) begin
+        c = make_cmd(next_uid);
+        c.tag = tags[j];
+        c.beam = 6'(j);
+        c.blk = 32'(round);
+        c.slot_prev = 2'(c.blk - 1);
+        c.slot_cur = 2'(c.blk);
+        c.tile = 5'(k);
+        c.last_tile = 0;
+        c.expect_err = 0;
+        for (int g = 0; g < 256; g++) c.tile_err[g] = 0;
+        for (int t = 0; t < 32; t++) c.carry_err[t] = 0;
+        next_uid++;
+        pending_q.push_back(c);
+      end
+    end
+    free_hold = 1;
+    cr_hold = 1;
+    repeat (50) @(posedge clk);
+    if (random_mode) begin
+      free_hold = 0;
+      cr_hold = 0;
+      repeat (int'($urandom % 1500)) @(posedge clk);
+      free_hold = 1;
+      cr_hold = 1;
+      @(posedge clk);
+    end
+
+    // victim: a job with every command accepted, none on offer
+    accepted = next_uid - first - pending_q.size();
+    victim = -1;
+    begin
+      int start;
+      start = 0;
+      for (int j = 0; j < jobs; j++) begin
+        if (start + tiles[j] <= accepted && (victim < 0 || $urandom % 2 == 0)) victim = j;
+        start += tiles[j];
+      end
+    end
+    if (victim < 0) begin
+      $error("round %0d: no job fully accepted (%0d commands)", round, accepted);
+      errors++;
+    end else begin
+      kill_job(tags[victim]);
+      kills_done++;
+    end
+    repeat (int'($urandom % 20)) @(posedge clk);
+    free_hold = 0;
+    cr_hold = 0;
+    while (sent_q.size() > 0 || carry_q.size() > 0 || pending_q.size() > 0) @(posedge clk);
+  endtask
 
   // RUN
   initial begin
@@ -512,6 +741,7 @@ module tb_rdma;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if ($test$plusargs("RANDOM")) random_mode = 1;
     if ($test$plusargs("RESET")) reset_mid = 1;
+    if ($test$plusargs("TURNS")) turns_mode = 1;
     void'($urandom(seed));
     if (random_mode) begin
       n_tiles = 24;
@@ -524,6 +754,40 @@ module tb_rdma;
       u_mem.interleave   = 1;
     end else begin
       u_mem.interleave = 0;
+    end
+    kill_mode = $test$plusargs("KILL");
+    if (kill_mode) begin
+      int rounds;
+      int next_uid;
+      rounds = random_mode ? 12 : 4;
+      next_uid = 0;
+      cr_ready_pct = random_mode ? 70 : 100;
+      tc_gap_pct = 0;
+      u_mem.ar_ready_pct = 100;
+      repeat (5) @(posedge clk);
+      rst_n <= 1;
+      for (int r = 0; r < rounds; r++) begin
+        fork
+          kill_round(r, next_uid);
+          begin
+            repeat (200000) @(posedge clk);
+            $fatal(1, "watchdog: kill round %0d did not drain", r);
+          end
+        join_any
+        disable fork;
+      end
+      repeat (20) @(posedge clk);
+      $display("rdma: %0d kill rounds, %0d tiles, %0d kills, %0d read bursts", rounds, tiles_done,
+               kills_done, u_mem.rd_bursts);
+      if (kills_done != rounds) begin
+        $error("%0d kills in %0d rounds", kills_done, rounds);
+        errors++;
+      end
+      if (rd_err_events != expected_rd_err_events) errors++;
+      if (u_mem.protocol_errors != 0) errors++;
+      if (errors == 0) $display("TEST PASSED");
+      else $fatal(1, "TEST FAILED with %0d errors", errors);
+      $finish;
     end
     for (int i = 0; i < n_tiles; i++) pending_q.push_back(make_cmd(i));
     repeat (5) @(posedge clk);
@@ -573,6 +837,14 @@ module tb_rdma;
     if (!random_mode && u_mem.rd_outstanding_peak != 32) begin
       $error("peak reads outstanding %0d, expected 32", u_mem.rd_outstanding_peak);
       errors++;
+    end
+    if (turns_mode) begin
+      $display("rdma: %0d read pairs checked for turns, %0d reads not judged", pairs_checked,
+               pairs_skipped);
+      if (pairs_checked < 100) begin
+        $error("too few reads under contention to check the rule");
+        errors++;
+      end
     end
     if (u_mem.protocol_errors != 0) errors++;
     if (errors == 0) $display("TEST PASSED");

@@ -5,3 +5,9 @@ $(eval $(call sim_test,rdma_random,dv/unit/rdma/files.f,tb_rdma,+RANDOM))
 $(eval $(call sim_test,rdma_reset,dv/unit/rdma/files.f,tb_rdma,+RANDOM +RESET))
 TESTS += rdma_xstart
 $(eval $(call sim_test,rdma_xstart,dv/unit/rdma/files.f,tb_rdma,+RANDOM +XIDLE))
+TESTS += rdma_kill rdma_kill_random
+QUICK_TESTS += rdma_kill
+$(eval $(call sim_test,rdma_kill,dv/unit/rdma/files.f,tb_rdma,+KILL))
+$(eval $(call sim_test,rdma_kill_random,dv/unit/rdma/files.f,tb_rdma,+KILL +RANDOM))
+TESTS += rdma_turns
+$(eval $(call sim_test,rdma_turns,dv/unit/rdma/files.f,tb_rdma,+TURNS))
