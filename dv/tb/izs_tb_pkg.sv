@@ -50,6 +50,7 @@ package izs_tb_pkg;
     int width;  // native samples
     real amp;  // per channel
     bit found = 0;
+    bit must_find = 0;
 
     function string show();
       return $sformatf("pulse beam %0d arrival %0d delay %0.1f width %0d amplitude %0.2f", beam, t0,
@@ -305,9 +306,14 @@ package izs_tb_pkg;
     int l2_samples = 0;
     int l2_trial0 = 0;
     int l2_unknown = 0;
+    int unsigned l2_max[Passes];
     int jobs_checked = 0;
     int cand_records = 0;
     int shed_summaries = 0;
+    int shed_total = 0;
+    int shed_count[int];  // blocks counted by SHED summaries, by beam and pass
+    longint shed_first[int][$];
+    bit own_summary[string];
     int job_summaries = 0;
     int storm_summaries = 0;
     bit allow_shed = 0;
@@ -319,6 +325,7 @@ package izs_tb_pkg;
     // l2 job tracking
     izs_job l2_jobs[$];
     izs_job l2_job_of_tag[int];
+    int l2_tag_tile[int];
     int unsigned l2_cache[32][Block];
     izs_job l2_cache_job;
     int l2_cache_tile = -1;
@@ -340,6 +347,27 @@ package izs_tb_pkg;
       errors++;
       l2_errors++;
       if (l2_errors <= 12) $error("%s", msg);
+    endfunction
+
+    // A shed job's level-2 data is never used, so its mismatches are held until its own
+    // summary shows that it was searched.
+    int l2_held[string];
+    string l2_held_msg[string][$];
+
+    function void hold_l2(izs_job job, string msg);
+      if (!l2_held.exists(job.name())) l2_held[job.name()] = 0;
+      l2_held[job.name()]++;
+      if (!l2_held_msg.exists(job.name()) || l2_held_msg[job.name()].size() < 12)
+        l2_held_msg[job.name()].push_back(msg);
+    endfunction
+
+    function void release_l2(izs_job job);
+      if (!l2_held.exists(job.name())) return;
+      for (int n = 0; n < l2_held_msg[job.name()].size(); n++) fail_l2(l2_held_msg[job.name()][n]);
+      errors += l2_held[job.name()] - l2_held_msg[job.name()].size();
+      l2_errors += l2_held[job.name()] - l2_held_msg[job.name()].size();
+      l2_held.delete(job.name());
+      l2_held_msg.delete(job.name());
     endfunction
 
     function bit [39:0] carry_base();
@@ -399,6 +427,10 @@ package izs_tb_pkg;
     // A tag carries one job from its first beat to the last beat of its last tile.
     function void l2_beat(izs_tb_l2_beat b);
       izs_job job;
+      // a tag that starts over at an earlier tile belongs to a new job (the old one was shed)
+      if (l2_job_of_tag.exists(b.tag) && b.first && b.round == 0 && b.tile <= l2_tag_tile[b.tag])
+        l2_job_of_tag.delete(b.tag);
+      l2_tag_tile[b.tag] = b.tile;
       if (!l2_job_of_tag.exists(b.tag)) begin
         // Jobs run in release order, but shed and skipped ones send no level-2 data, so the
         // first beat picks the oldest released job whose model values it matches.
@@ -451,7 +483,7 @@ package izs_tb_pkg;
         for (int q = 0; q < Subbands; q++) sum += job.l1_at(0, q, Block + b.pos);
         l2_trial0++;
         if (b.data[19:0] != 20'(sum))
-          fail_l2($sformatf("level-2 trial 0 of %s sample %0d: %0d, subband sum %0d", job.name(), b.pos,
+          hold_l2(job, $sformatf("level-2 trial 0 of %s sample %0d: %0d, subband sum %0d", job.name(), b.pos,
                          b.data[19:0], sum));
       end
       for (int i = 0; i < 8; i++) begin
@@ -459,8 +491,9 @@ package izs_tb_pkg;
         int t = 32 * b.tile + r;
         if (!job.data_at(t, Block + b.pos)) continue;
         l2_samples++;
+        if (l2_cache[r][b.pos] > l2_max[job.pass]) l2_max[job.pass] = l2_cache[r][b.pos];
         if (b.data[20*i+:20] != 20'(l2_cache[r][b.pos]))
-          fail_l2($sformatf("level-2 %s trial %0d sample %0d: design %0d model %0d", job.name(), t,
+          hold_l2(job, $sformatf("level-2 %s trial %0d sample %0d: design %0d model %0d", job.name(), t,
                          b.pos, b.data[20*i+:20], l2_cache[r][b.pos]));
       end
     endfunction
@@ -497,26 +530,24 @@ package izs_tb_pkg;
         $display("group of %0d records: %s", recs.size(), r.show());
       end
       if (sum[FlagShed]) begin
+        izs_job first = model.find_job(beam, pass, m);
+        int count = sum[31:16];
         shed_summaries++;
         if (!allow_shed) fail($sformatf("unexpected SHED summary beam %0d pass %0d block %0d", beam, pass, m));
-        if (sum[7:0] != 8'h05 || sum[122:112] != 0)
+        if (sum[7:0] != 8'h05 || sum[122:112] != 0 || sum[127:123] != 0)
           fail($sformatf("SHED summary flags %02h live %0d", sum[7:0], sum[122:112]));
-        begin
-          izs_job first = model.find_job(beam, pass, m);
-          if (first != null && sum[79:32] != 48'(model.sample_of(first)))
-            fail($sformatf("SHED summary sample %0d, block %0d starts at %0d", $signed(sum[79:32]), m,
-                           model.sample_of(first)));
-        end
-        for (longint n = 0; n < sum[31:16]; n++) begin
-          izs_job s = model.find_job(beam, pass, m + n);
-          if (s == null) fail($sformatf("SHED summary names beam %0d pass %0d block %0d, unknown", beam, pass, m + n));
-          else if (s.evaluated && !s.shed) fail($sformatf("%s reported shed after its records", s.name()));
-          else begin
-            s.shed = 1;
-            s.evaluated = 1;
-            model.streams[beam][pass].force_cold = 1;
-          end
-        end
+        if (count == 0) fail($sformatf("SHED summary beam %0d pass %0d with count 0", beam, pass));
+        if (first == null)
+          fail($sformatf("SHED summary names beam %0d pass %0d block %0d, unknown", beam, pass, m));
+        else if (sum[79:32] != 48'(model.sample_of(first)))
+          fail($sformatf("SHED summary sample %0d, block %0d starts at %0d", $signed(sum[79:32]), m,
+                         model.sample_of(first)));
+        // Which blocks a summary counts is left to timing, so only its first block and the
+        // count are kept for the final accounting.
+        if (!shed_count.exists(beam * Passes + pass)) shed_count[beam*Passes+pass] = 0;
+        shed_count[beam*Passes+pass] += count;
+        shed_first[beam*Passes+pass].push_back(m);
+        shed_total += count;
         if (recs.size() != 1) fail("SHED summary with candidates");
         return;
       end
@@ -528,10 +559,12 @@ package izs_tb_pkg;
                        recs.size(), beam, pass, m, r.show()));
         return;
       end
-      if (job.evaluated) begin
+      if (job.evaluated || job.shed) begin
         fail($sformatf("%s reported twice or after a later block", job.name()));
         return;
       end
+      own_summary[job.name()] = 1;
+      release_l2(job);
       model.evaluate(job);
       jobs_checked++;
       job_summaries++;
@@ -548,10 +581,22 @@ package izs_tb_pkg;
                          i < recs.size() ? r.show() : got, want));
         end
       end
+      for (int i = 0; i + 1 < recs.size(); i++) check_sweep(job, recs[i]);
       cand_records += recs.size() - 1;
       note_pulses(job, recs);
       // free the older block once both jobs that read it are done
       job.prev = null;
+    endfunction
+
+    // Every sample of the boxcar lies in the job's valid range with its whole sweep.
+    function void check_sweep(izs_job job, bit [127:0] rec);
+      int trial = rec[25:16];
+      int w = 1 << rec[29:26];
+      longint k = ((longint'(rec[79:32]) - job.phi) >>> job.pass) + w - 1;
+      longint tau = k + job.c - longint'(Block) * (job.m - 1);
+      if (tau < Block || tau > job.vend || tau - w + 1 - trial < job.vstart)
+        fail($sformatf("%s candidate trial %0d width %0d at tile position %0d, valid range %0d to %0d",
+                       job.name(), trial, w, tau, job.vstart, job.vend));
     endfunction
 
     function void note_pulses(izs_job job, bit [127:0] recs[$]);
@@ -571,11 +616,44 @@ package izs_tb_pkg;
       end
     endfunction
 
+    // Every released block without a summary of its own is counted by exactly one SHED
+    // summary of its beam and pass.
     function void final_check();
+      int missing[int];
+      longint unsummarized[int][$];
       foreach (model.released[i]) begin
         izs_job j = model.released[i];
-        if (!j.evaluated) fail($sformatf("%s: no records and no SHED summary", j.name()));
+        int key = j.beam * Passes + j.pass;
+        if (own_summary.exists(j.name())) continue;
+        if (!missing.exists(key)) missing[key] = 0;
+        missing[key]++;
+        unsummarized[key].push_back(j.m);
       end
+      foreach (missing[key])
+        if (!shed_count.exists(key) || shed_count[key] != missing[key])
+          fail($sformatf("beam %0d pass %0d: %0d blocks without a summary, SHED summaries count %0d",
+                         key / Passes, key % Passes, missing[key],
+                         shed_count.exists(key) ? shed_count[key] : 0));
+      foreach (shed_count[key]) begin
+        if (!missing.exists(key))
+          fail($sformatf("beam %0d pass %0d: SHED summaries count %0d, every block has its summary",
+                         key / Passes, key % Passes, shed_count[key]));
+        for (int n = 0; n < shed_first[key].size(); n++) begin
+          longint m = shed_first[key][n];
+          int hits[$];
+          int again[$];
+          if (missing.exists(key)) hits = unsummarized[key].find_index(x) with (x == m);
+          again = shed_first[key].find_index(x) with (x == m);
+          if (hits.size() == 0)
+            fail($sformatf("SHED summary of beam %0d pass %0d names block %0d, which has its own summary",
+                           key / Passes, key % Passes, m));
+          if (again.size() > 1 && again[0] == n)
+            fail($sformatf("beam %0d pass %0d: %0d SHED summaries name block %0d first",
+                           key / Passes, key % Passes, again.size(), m));
+        end
+      end
+      foreach (l2_held[name])
+        $display("%s: %0d level-2 mismatches after it was shed, not counted", name, l2_held[name]);
       if (injected_tile_errors.size() != 0)
         fail($sformatf("%0d injected tile read errors never flagged on level 2", injected_tile_errors.size()));
     endfunction
@@ -622,6 +700,9 @@ package izs_tb_pkg;
     int stall_until = 0;
     bit allow_shed = 0;
     int burst_frames = 1;
+    bit [3:1] dec_sum = 0;
+    int lost_frame = -1;
+    int lost_beam = -1;
     longint limit = 20_000_000;
     longint cycle = 0;
     longint drain_limit = 3_000_000;
@@ -699,18 +780,57 @@ package izs_tb_pkg;
           frames = 1250;
           if (beams >= max_beams) beams = max_beams - 1;
         end
+        "lost_end": begin
+          if (beams < 2) beams = 2;
+          pulses = 0;
+          lost_beam = 1;
+          lost_frame = Block - 1;
+        end
+        "sum_fullscale": begin
+          beams = 1;
+          pass_en = 4'b1111;
+          dec_sum = 3'b111;
+          wide = 1;
+          mean_lo = 200.0;
+          mean_hi = 240.0;
+          pulses = 0;
+          frames = 4700;
+          frame_cycles = 500;
+        end
+        "pending_write": begin
+          if (beams < 2) beams = 2;
+          frames = 1250;
+        end
+        "cfg_change": begin
+          if (beams < 2) beams = 2;
+          pulses = 0;
+          frames = 1400;
+        end
+        "edge256": begin
+          beams = 1;
+          pass_en = 4'b1000;
+          pulses = 0;
+          frames = 9400;
+          frame_cycles = 300;
+        end
+        "counters": begin
+          beams = 1;
+          pulses = 0;
+          frames = 0;
+        end
         default: fail($sformatf("unknown test %s", test));
       endcase
+      mem.latency = 300 + $urandom_range(0, 200);
+      mem.jitter = $urandom_range(0, 150);
       if ($test$plusargs("MODEL_ONLY")) model_only = 1;
       if ($test$plusargs("VERBOSE")) verbose = 1;
       if ($value$plusargs("FRAMES=%d", plus)) frames = plus;
       if ($value$plusargs("FRAME_CYCLES=%d", plus)) frame_cycles = plus;
       if ($value$plusargs("LATENCY=%d", plus)) mem.latency = plus;
       if ($value$plusargs("LIMIT=%d", plus)) limit = plus;
+      if ($value$plusargs("PASS_EN=%b", plus)) pass_en = plus;
       if (frame_cycles == 0)
         frame_cycles = 400 + 260 * (beams + reconfig) * (pass_en == 4'b0001 && !reconfig ? 1 : 2);
-      mem.latency = 300 + $urandom_range(0, 200);
-      mem.jitter = $urandom_range(0, 150);
     endfunction
 
     function void new_model();
@@ -775,7 +895,7 @@ package izs_tb_pkg;
       foreach (gen.remap[ch]) reg_write(RegRemap + 16'(4 * ch), gen.remap[ch]);
       for (int b = 0; b < beams; b++)
         for (int w = 0; w < 24; w++) reg_write(RegMask + 16'(4 * (24 * b + w)), gen.mask[b][w]);
-      reg_write(RegCtrl, {12'h0, 3'b000, 1'b0, 8'h80, 7'h0, zdm});
+      reg_write(RegCtrl, {12'h0, dec_sum, 1'b0, 8'h80, 7'h0, zdm});
       reg_write(RegBeams, beams);
       reg_write(RegPassEn, pass_en);
       reg_write(RegSnrThr, snr_thr);
@@ -805,7 +925,27 @@ package izs_tb_pkg;
         t0 = $urandom_range(100, frames - int'(delay) - width - 50 > 100 ? frames - int'(delay) - width - 50 : 101);
         sb.pulses.push_back(gen.add_pulse(b, t0, delay, width, pulse_snr + $urandom_range(0, 6)));
       end
+      case (test)
+        // strong pulse early in block 0 of the beam whose last spectrum is lost
+        "lost_end": must_find(1, 300, 150.0, 4, 30.0);
+        // one sweep across the mask change, one after it, one across the boundary of a beam
+        // left unchanged
+        "cfg_change": begin
+          sb.pulses.push_back(gen.add_pulse(0, 960, 120.0, 2, 30.0));
+          must_find(0, 1150, 100.0, 4, 30.0);
+          must_find(1, 980, 100.0, 2, 30.0);
+        end
+        // width 256 in pass 3 centred on the edge of blocks 0 and 1 (native 8,192)
+        "edge256": must_find(0, 2368, 4800.0, 2048, 40.0);
+        default: ;
+      endcase
     endtask
+
+    function void must_find(int beam, longint t0, real delay, int width, real snr);
+      izs_tb_pulse p = gen.add_pulse(beam, t0, delay, width, snr);
+      p.must_find = 1;
+      sb.pulses.push_back(p);
+    endfunction
 
     // One spectrum, with a framing fault now and then when faults are enabled.
     task spectrum(int b, longint t);
@@ -839,7 +979,13 @@ package izs_tb_pkg;
         if (f % burst_frames == 0)
           while (!model_only && cycle < start + longint'(f) * frame_cycles) @(posedge sif.clk);
         // the beam count can change on the boundary frame's first spectrum
-        for (int b = 0; b < (b == 0 ? beams : model.active.beams); b++) spectrum(b, t);
+        for (int b = 0; b < (b == 0 ? beams : model.active.beams); b++)
+          if (t != lost_frame || b != lost_beam) spectrum(b, t);
+        if (f == 500 && !model_only && (test == "pending_write" || test == "cfg_change"))
+          fork
+            if (test == "pending_write") pending_writes();
+            else mask_change();
+          join_none
         if (reconfig && f == 500) begin
           if (model_only) change_config();
           else
@@ -865,6 +1011,171 @@ package izs_tb_pkg;
       reg_write(RegSnrThr, snr_thr + 16'h0080);
       reg_write(RegCmd, CmdCommit);
       beams = beams + 1;
+    endtask
+
+    // Beam 0's mask changes at the next boundary.
+    task mask_change();
+      for (int w = 0; w < 24; w++) begin
+        gen.mask[0][w] = gen.mask[0][w] | ($urandom & $urandom & $urandom);
+        reg_write(RegMask + 16'(4 * w), gen.mask[0][w]);
+      end
+      reg_write(RegCmd, CmdCommit);
+    endtask
+
+    // SHADOW WRITES WHILE A COMMIT IS PENDING
+    task check_shadow(string when);
+      bit [31:0] value;
+      izs_cfg sh = model.shadow;
+      reg_read(RegCtrl, value);
+      if (value != {12'h0, sh.dec_sum, 1'b0, 8'(sh.zdm_level), 7'h0, sh.zdm_en})
+        fail($sformatf("CTRL %h %s", value, when));
+      reg_read(RegBeams, value);
+      if (value != sh.beams) fail($sformatf("BEAMS %0d %s, committed %0d", value, when, sh.beams));
+      reg_read(RegPassEn, value);
+      if (value != sh.pass_en) fail($sformatf("PASS_EN %b %s, committed %b", value, when, sh.pass_en));
+      reg_read(RegSnrThr, value);
+      if (value != sh.snr_thr) fail($sformatf("SNR_THR %h %s, committed %h", value, when, sh.snr_thr));
+      for (int ch = 0; ch < Channels; ch += 7) begin
+        reg_read(RegRemap + 16'(4 * ch), value);
+        if (value != sh.remap[ch]) fail($sformatf("REMAP[%0d] %0d %s, committed %0d", ch, value, when, sh.remap[ch]));
+      end
+      for (int w = 0; w < 24 * beams; w++) begin
+        reg_read(RegMask + 16'(4 * w), value);
+        if (value != sh.mask[w/24][w%24])
+          fail($sformatf("MASK[%0d][%0d] %h %s, committed %h", w / 24, w % 24, value, when, sh.mask[w/24][w%24]));
+      end
+    endtask
+
+    task pending_writes();
+      bit [31:0] value;
+      bit err;
+      int accepted = 0;
+      int refused = 0;
+      bit [15:0] scalars[3] = '{RegSnrThr, RegPassEn, RegBeams};
+      reg_write(RegSnrThr, snr_thr + 16'h0100);
+      for (int w = 0; w < 24; w++) reg_write(RegMask + 16'(4 * (24 + w)), $urandom & $urandom & $urandom);
+      reg_write(RegCmd, CmdCommit);
+      apb.write(RegIrqStatus, 32'h1 << `IZS_IRQ_COMMIT_DONE, err);
+
+      // each of these is refused while the COMMIT waits for its boundary
+      reg_write(RegRemap + 16'(4 * $urandom_range(0, Channels - 1)), $urandom);
+      reg_write(RegMask + 16'(4 * $urandom_range(0, 24 * max_beams - 1)), $urandom);
+      reg_write(RegCtrl, 32'h000E_8001);
+      reg_write(RegBeams, 1);
+      reg_write(RegPassEn, 4'b0011);
+      reg_write(RegSnrThr, 16'h0100);
+      reg_write(RegCmd, CmdCommit);
+      reg_read(RegStatus, value);
+      if (!value[1]) fail($sformatf("STATUS %h: COMMIT_PENDING clear before the boundary", value));
+      check_shadow("while pending");
+
+      // Writes of the committed values run back to back across the activation. The design
+      // activates a little after the model, so a write that is accepted is checked against
+      // COMMIT_DONE instead of the model.
+      wait (model.frame >= Block - 6);
+      while (accepted < 4 && cycle < limit) begin
+        bit [15:0] addr = scalars[(accepted + refused) % 3];
+        bit [31:0] data = addr == RegSnrThr ? model.shadow.snr_thr :
+            (addr == RegPassEn ? model.shadow.pass_en : model.shadow.beams);
+        apb.write(addr, data, err);
+        if (err) refused++;
+        else begin
+          accepted++;
+          reg_read(RegIrqStatus, value);
+          if (!value[`IZS_IRQ_COMMIT_DONE])
+            fail($sformatf("write to %h accepted before the activation", addr));
+        end
+      end
+      if (refused == 0) fail("no shadow write was refused near the boundary");
+      $display("[%0d] shadow writes near the boundary: %0d refused, then %0d accepted", cycle, refused, accepted);
+      check_shadow("after the activation");
+    endtask
+
+    // COUNTER AND IRQ MEETINGS
+    // Offsets of an access against a short spectrum's event: each access is moved one cycle
+    // per trial, and the result must change once, from one side of the event to the other.
+    task counters_test();
+      localparam int Sweep = 90;
+      int result[4][$];
+      int offset[4][$];
+      int edge_at[4];
+      bit [31:0] value;
+      bit err;
+      bit [15:0] cnt_short = RegCntBase(1);
+      for (int mode = 0; mode < 4; mode++)
+        for (int off = 0; off < Sweep; off++) begin
+          byte unsigned data[Channels];
+          longint beat_cycle, done_cycle;
+          apb.write(cnt_short, 0, err);
+          apb.write(RegIrqStatus, 32'h1 << `IZS_IRQ_FRAMING, err);
+          repeat (40) @(posedge sif.clk);
+          gen.spectrum(0, model.frame + 1, data);
+          for (int ch = 16; ch < Channels; ch++) data[ch] = 0;
+          fork
+            begin
+              source.send(0, 1, data);
+              beat_cycle = cycle;
+            end
+            begin
+              repeat (off) @(posedge sif.clk);
+              case (mode)
+                0: apb.write(cnt_short, $urandom, err);
+                1: apb.read(cnt_short, value, err);
+                2: apb.write(RegIrqStatus, 32'h1 << `IZS_IRQ_FRAMING, err);
+                default: apb.read(RegIrqStatus, value, err);
+              endcase
+              done_cycle = cycle;
+            end
+          join
+          model.spectrum(0, 1, data);
+          if (err) fail($sformatf("PSLVERR in meeting mode %0d", mode));
+          repeat (200) @(posedge sif.clk);
+          if (mode == 0) reg_read(cnt_short, value);
+          if (mode == 2) reg_read(RegIrqStatus, value);
+          if (mode >= 2) value = value[`IZS_IRQ_FRAMING];
+          if (value > 1) fail($sformatf("meeting mode %0d offset %0d: counter %0d", mode, off, value));
+          result[mode].push_back(value);
+          offset[mode].push_back(int'(done_cycle - beat_cycle));
+        end
+      // clears read 1 before the event and 0 after, reads 0 before and 1 after
+      for (int mode = 0; mode < 4; mode++) begin
+        int early = mode % 2 == 0 ? 1 : 0;
+        int changes = 0;
+        edge_at[mode] = 0;
+        for (int n = 1; n < Sweep; n++)
+          if (result[mode][n] != result[mode][n-1]) begin
+            changes++;
+            edge_at[mode] = offset[mode][n];
+          end
+        if (changes != 1 || result[mode][0] != early)
+          fail($sformatf("meeting mode %0d: %0d changes over the sweep, first result %0d", mode, changes,
+                         result[mode][0]));
+      end
+      $display("meetings: counter clear from offset %0d, counter seen from %0d, W1C from %0d, bit seen from %0d",
+               edge_at[0], edge_at[1], edge_at[2], edge_at[3]);
+      // The counter and the IRQ bit are set by the same event, so a clear and a W1C must meet
+      // it alike, and neither may lose an event that a read two cycles earlier already saw.
+      if (edge_at[0] - edge_at[1] != edge_at[2] - edge_at[3])
+        fail("counter clear and IRQ W1C meet the event differently");
+      if (edge_at[0] < edge_at[1] - 1 || edge_at[2] < edge_at[3] - 1)
+        fail("a clear after the event was visible left the count");
+
+      // FRAME_LO captures FRAME_HI, and neither is writable
+      for (int n = 0; n < 8; n++) begin
+        longint begun = model.frames_begun;
+        reg_read(16'h0030, value);
+        if (value != begun && value != model.frames_begun)
+          fail($sformatf("FRAME_LO %0d, frames begun %0d", value, begun));
+        reg_read(16'h0034, value);
+        if (value != 48'(model.frames_begun) >> 32) fail($sformatf("FRAME_HI %h", value));
+      end
+      reg_write(16'h0030, 1);
+      reg_write(16'h0034, 1);
+
+      // leave the counters as the model holds them
+      apb.write(cnt_short, 0, err);
+      apb.write(RegIrqStatus, 32'h1 << `IZS_IRQ_FRAMING, err);
+      model.cnt_short = 0;
     endtask
 
     task reset_dut(int len);
@@ -945,7 +1256,7 @@ package izs_tb_pkg;
       reg_read(RegCntBase(4), value);
       if (value != model.cnt_missing) fail($sformatf("CNT_MISSING %0d, model %0d", value, model.cnt_missing));
       reg_read(RegCntBase(5), value);
-      if (value != 0 && !sb.allow_shed) fail($sformatf("CNT_SHED %0d", value));
+      if (value != sb.shed_total) fail($sformatf("CNT_SHED %0d, blocks counted by SHED summaries %0d", value, sb.shed_total));
       reg_read(RegCntBase(6), value);
       if (value != mem.read_errors) fail($sformatf("CNT_RD_ERR %0d, injected %0d", value, mem.read_errors));
       reg_read(RegCntBase(7), value);
@@ -986,11 +1297,46 @@ package izs_tb_pkg;
       return 16'h0040 + 16'(4 * n);
     endfunction
 
+    // Conditions a directed test must reach, so that a quiet run does not pass.
+    function void directed_checks();
+      izs_job job;
+      case (test)
+        "lost_end": begin
+          job = model.find_job(lost_beam, 0, 0);
+          if (job == null || !job.any_live || job.live_count != model.active.live_count[lost_beam])
+            fail("block with a lost last spectrum is not searched with the configured live rows");
+        end
+        "sum_fullscale":
+          for (int p = 1; p < Passes; p++) begin
+            $display("  largest level-2 value in pass %0d: %0d", p, sb.l2_max[p]);
+            if (sb.l2_max[p] < (1 << 18)) fail($sformatf("pass %0d level 2 stayed below 2^18", p));
+          end
+        "cfg_change": begin
+          job = model.find_job(0, 0, 1);
+          if (job == null || !job.cfg_edge) fail("the mask change left no CFG_EDGE job");
+          job = model.find_job(1, 0, 1);
+          if (job == null || job.cfg_edge) fail("the beam with an unchanged mask has a CFG_EDGE job");
+        end
+        "edge256": begin
+          bit seen = 0;
+          foreach (model.released[i]) begin
+            izs_job j = model.released[i];
+            foreach (j.records[n])
+              if (!j.records[n].data[0] && j.records[n].data[29:26] == 8 && j.records[n].data[FlagEdge])
+                seen = 1;
+          end
+          if (!seen) fail("no width-256 candidate at a block edge");
+        end
+        default: ;
+      endcase
+    endfunction
+
     function void report();
       int found = 0;
       sb.final_check();
       foreach (sb.pulses[n]) begin
         if (sb.pulses[n].found) found++;
+        else if (sb.pulses[n].must_find) fail($sformatf("missed %s", sb.pulses[n].show()));
         else $display("missed %s", sb.pulses[n].show());
       end
       $display("test %s: %0d beams, passes %b, %0d frames, %0d cycles", test, beams, pass_en, frames, cycle);
@@ -1052,10 +1398,12 @@ package izs_tb_pkg;
           end
         join_none
       end
-      traffic(frames);
+      if (test == "counters") counters_test();
+      else traffic(frames);
       $display("[%0d] input sent, stopping", cycle);
       finish();
       $display("[%0d] drained", cycle);
+      directed_checks();
       report();
     endtask
   endclass

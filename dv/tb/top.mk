@@ -3,7 +3,8 @@
 TOP_START = $(call sim_random_state,izs_top)
 
 TESTS += top_model_selftest top_axi_mem_selftest top_pass0 top_beams top_wideband top_masked top_reset top_slverr top_decimated \
-  top_framing top_storm top_reconfig top_linerate top_stall
+  top_framing top_storm top_reconfig top_linerate top_stall top_lost_end top_sum_fullscale \
+  top_pending_write top_cfg_change top_counters top_edge256
 QUICK_TESTS += top_model_selftest top_axi_mem_selftest top_pass0 top_beams
 
 $(eval $(call sim_test,top_model_selftest,dv/model/izs_model_selftest.f,izs_model_selftest,))
@@ -20,3 +21,9 @@ $(eval $(call sim_test,top_storm,$(TB_F),tb_top,+TEST=storm $(TOP_START)))
 $(eval $(call sim_test,top_reconfig,$(TB_F),tb_top,+TEST=reconfig $(TOP_START)))
 $(eval $(call sim_test,top_linerate,$(TB_F),tb_top,+TEST=linerate $(TOP_START)))
 $(eval $(call sim_test,top_stall,$(TB_F),tb_top,+TEST=stall $(TOP_START)))
+$(eval $(call sim_test,top_lost_end,$(TB_F),tb_top,+TEST=lost_end $(TOP_START)))
+$(eval $(call sim_test,top_sum_fullscale,$(TB_F),tb_top,+TEST=sum_fullscale $(TOP_START)))
+$(eval $(call sim_test,top_pending_write,$(TB_F),tb_top,+TEST=pending_write $(TOP_START)))
+$(eval $(call sim_test,top_cfg_change,$(TB_F),tb_top,+TEST=cfg_change $(TOP_START)))
+$(eval $(call sim_test,top_counters,$(TB_F),tb_top,+TEST=counters $(TOP_START)))
+$(eval $(call sim_test,top_edge256,$(TB_F),tb_top,+TEST=edge256 $(TOP_START)))
