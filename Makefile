@@ -3,6 +3,8 @@ SEED ?= 1
 BEAMS ?= 2
 BUILD ?= build
 QUICK ?= 0
+# Tests run side by side, each with its own log and result file.
+TEST_JOBS ?= $(shell nproc)
 
 TOP := izs_top
 RTL_F := rtl/izs_top.f
@@ -74,10 +76,9 @@ endif
 
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
-	@status=0; for t in $(RUN_TESTS); do \
-	  $(MAKE) --no-print-directory test-$$t SEED=$(SEED) BEAMS=$(BEAMS) || true; \
-	done; \
-	sh dv/summarize.sh $(BUILD)/results dv/known_issues.txt $(RUN_TESTS)
+	@printf '%s\n' $(RUN_TESTS) | xargs -P $(TEST_JOBS) -I NAME \
+	  $(MAKE) --no-print-directory test-NAME SEED=$(SEED) BEAMS=$(BEAMS) || true
+	@sh dv/summarize.sh $(BUILD)/results dv/known_issues.txt $(RUN_TESTS)
 
 vtest:
 	@status=0; for t in $(RUN_TESTS); do \
