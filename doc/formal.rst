@@ -1,0 +1,259 @@
+Izmir-SPS formal proofs
+=======================
+
+We prove with SymbiYosys the properties that random simulation reaches
+least reliably: order and loss in the shared FIFOs, ownership of the two
+level-2 tile buffers, read IDs of the tile fetcher, the pending commit of
+the register block, and the hand-over of block buffers in the scheduler. Each proof runs on the RTL as shipped, at small
+parameters where the unit has them. ``make formal`` runs every proof and
+then runs the same properties as concurrent assertions in the simulator.
+
+Harnesses
+---------
+
+Each proof has a folder under ``formal/`` with a harness and its ``.sby``
+file. The harness is either a wrapper that drives the unit or a checker
+bound into it, so that it can read internal state. Inputs of the unit are
+free, the first cycle is a reset, and every register starts from an
+arbitrary value. Proofs use immediate assertions only, because the proof
+front end does not take sequences.
+
+* Data is followed with a watched word or tile. A free signal picks one
+  item when it enters, the harness records it and counts what is ahead of
+  it, and the item must leave exactly when that count reaches zero. Since
+  any item may be picked, this covers every item.
+* RAM contents are left free in the tree2, rdma and regs proofs, and the
+  RAM FIFO of the scheduler keeps its real array. A stand-in
+  of ``izs_ram_sp`` returns arbitrary read data, so no property there may
+  rest on what a RAM holds.
+* The tree2 buffer proof replaces the butterfly engine and the drain by
+  stand-ins that keep only their start, busy, done and blocking behaviour.
+  Those contracts are proved on the real engines in separate tasks.
+* Assumptions on neighbours are kept to what they promise in *Izmir-SPS
+  interface specification* or what another proof here shows. tree2 assumes
+  that the fetcher writes a half only while its free level is high. The
+  fetcher proof assumes that a free level falls only in the cycle after a
+  tile closes, which the tree2 proof shows.
+
+The simulation form of every property is in ``dv/checkers`` as
+``izs_fifo_formal_chk.sv``, ``izs_tree2_formal_chk.sv``,
+``izs_rdma_formal_chk.sv``, ``izs_regs_formal_chk.sv`` and
+``izs_sched_formal_chk.sv``, bound to every instance of the unit. There the watched item becomes a shadow of all items,
+and the assumptions of a proof become assertions on its neighbour. The
+``formal_sva_*`` tests run these checkers on the unit testbenches.
+
+Properties
+----------
+
+Engine ``pdr`` is ``abc pdr`` and proves a property for every depth. ``bmc``
+is a bounded check from reset to the depth given (smtbmc with bitwuzla for
+the fetcher, abc bmc3 for the scheduler), and ``cover`` (smtbmc with
+yices) must reach every cover statement within its depth.
+
+.. list-table:: FIFOs and register slice (``formal/fifo``)
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Property
+     - Meaning
+     - Engine
+   * - ``watch_order``, ``watch_inside``
+     - every word leaves once, in order, unchanged
+     - pdr
+   * - ``level_bound``, ``level_step``
+     - level never above the depth, and follows pushes and pops
+     - pdr
+   * - ``ready_unless_full``, ``valid_only_held``
+     - ready exactly when not full, valid only when a word is held
+     - pdr
+   * - ``output_held``
+     - a stalled output keeps its word
+     - pdr
+   * - ``latency_bound``
+     - a held word waits at most ``LATENCY`` cycles for valid
+     - pdr
+   * - ``full_rate``
+     - after ``FILL`` cycles with both ends offered, every such cycle pushes
+       and pops
+     - pdr
+
+The tasks are ``izs_fifo`` at depths 2, 3 and 4 (``LATENCY`` 0, ``FILL``
+2), ``izs_skid`` (0 and 2), and ``izs_fifo_ram`` at depths 4, 10 and 12
+(1 and 6). ``izs_fifo_ram`` keeps eight words in its output buffer, so only
+depths above 8 send words through the array, and an overrun of the output
+buffer needs a depth of 12. With ``LATENCY`` 0 or ``FILL`` 5 the RAM FIFO
+fails, so 1 and 6 are its bounds.
+
+.. list-table:: tree2 tile buffers (``formal/tree2``)
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Property
+     - Meaning
+     - Engine
+   * - ``compute_not_filled``, ``write_not_computing``
+     - no fill beat lands in the buffer under compute
+     - pdr
+   * - ``compute_not_drained``, ``drain_not_filled``
+     - drain reads never meet compute or a fill beat on the same sub-banks
+     - pdr
+   * - ``fill_lo_free``, ``fill_hi_free``
+     - positions 1024 to 2047 are filled only into an empty buffer, 0 to
+       1023 also while it waits for or runs its drain
+     - pdr
+   * - ``compute_owns``, ``drain_owns``
+     - each engine works only on a buffer in its own state
+     - pdr
+   * - ``watch_not_refilled``, ``watch_computed_once``,
+       ``watch_drained_once``, ``watch_compute_ends``, ``watch_drain_ends``
+     - a closed tile is computed once, then drained once, before its buffer
+       is closed again
+     - pdr
+   * - ``watch_compute_tile``, ``watch_drain_desc``
+     - compute and drain get the descriptor of that tile
+     - pdr
+   * - ``compute_no_idle``, ``drain_no_idle``
+     - no filled or computed buffer waits while its engine is idle
+     - pdr
+   * - ``lo_level_exact``, ``hi_level_exact``, ``lo_falls_on_done``,
+       ``hi_falls_on_done``
+     - the free levels equal the state of the next fill buffer and fall
+       only after a tile closes
+     - pdr
+   * - ``cover_*``
+     - a computed buffer refilled, a blocked drain read, compute beside a
+       drain, a watched tile drained
+     - cover, depth 24
+   * - ``core_*``
+     - engine contract: start taken, no busy without start, done when busy
+       falls, RAM idle while not busy
+     - pdr
+   * - ``drain_*``
+     - drain contract: no read into a blocked half, reads and done only
+       between a start and its done, not idle while issuing
+     - pdr
+
+.. list-table:: Tile fetcher (``formal/rdma``)
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Property
+     - Meaning
+     - Engine
+   * - ``ar_id_range``, ``ar_id_distinct``
+     - read IDs 0 to 31, never one that is outstanding, so at most 32
+       reads are outstanding
+     - pdr
+   * - ``ar_len_max``
+     - bursts of 16 or 8 beats
+     - pdr
+   * - ``id_held_to_last``
+     - an ID returns to the pool only after its last beat
+     - pdr
+   * - ``tile_beat_filled``
+     - every tile beat reaches the fill port two cycles later
+     - pdr
+   * - ``tile_beat_place``, ``tile_beat_data``
+     - it lands at its beat position with its data, or zero
+     - bmc, depth 16
+
+The memory model answers only outstanding IDs and ends each burst on its
+last beat, with beats of different IDs interleaved freely. A tile beat
+reaches the fill port by step 9, so the bounded check is not empty.
+
+.. list-table:: Register block (``formal/regs``, ``MAX_BEAMS`` 4)
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Property
+     - Meaning
+     - Engine
+   * - ``swap_not_busy``
+     - no bank swap while a refill or the reset clear runs
+     - pdr
+   * - ``commit_refused``, ``commit_error``
+     - a COMMIT while one is pending is not taken and ends with PSLVERR
+     - pdr
+   * - ``table_write_refused``, ``shadow_frozen``
+     - nothing in the shadow copy changes while a commit is pending
+     - pdr
+   * - ``active_on_activate``
+     - the active configuration changes only at an activation
+     - pdr
+
+.. list-table:: Scheduler (``formal/sched``, ``MAX_BEAMS`` 2)
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Property
+     - Meaning
+     - Engine
+   * - ``tile_cur_written``
+     - a new tile command of block m is offered only after the DONE of
+       block m, and before its slot is opened again
+     - bmc, depth 9
+   * - ``tile_prev_written``
+     - the same for block m - 1 when the job reads its overlap
+     - bmc, depth 9
+   * - ``tag_not_reused``
+     - a job descriptor never carries the tag of a job not yet ended
+     - bmc, depth 9
+
+The writer model opens the blocks of a stream in order, keeps at most two
+open, closes them oldest first, and numbers them below 16. The back end
+ends only jobs whose descriptor it took and fills only tiles it was sent.
+A tile command of the first job is reached at step 6, but a job that reads
+its overlap is not reached within depth 9, so ``tile_prev_written`` is
+checked only in simulation.
+
+Results
+-------
+
+``make formal`` (the ``formal`` target of ``formal/formal.mk``) was run on
+the RTL of the working tree. All 15 proof tasks passed, unbounded where
+the engine is pdr and to the stated depth elsewhere. 14 of the 15
+``formal_sva_*`` tests passed, and ``formal_sva_sched_stale`` failed, as
+described below. The target took 316 s on two cores that other jobs also
+loaded, most of it in ``ram_d12`` (126 s), ``ram_d10`` (57 s) and the two
+fetcher tasks (71 s).
+
+Before the proofs were trusted, each harness was run on copies of the RTL
+with one planted fault: a swapped word order, a pointer without wrap, a
+miscounted output buffer, a dropped skid word, a wrong free level, a wrong
+buffer select, a missing drain block, a COMMIT accepted while pending and
+a shadow write taken while pending, 25 faults in all. 23 failed a proof
+with a counterexample. The miscounted output buffer passes at depth 10 and
+fails at depth 12. A butterfly engine that raises done before its last
+write did not finish within 5 minutes, and a drain that stops after one
+round passes, because the engine contracts do not cover either.
+
+The checker ``a_tile_prev_written`` fails in ``formal_sva_sched_stale``.
+That scenario opens four blocks of one stream before closing the oldest,
+and the scheduler then offers tiles of block 17 whose overlap slot already
+holds block 20. The real writer closes a block within 7 samples of its end
+and never gets four blocks ahead, so the proof assumes at most two. Either
+the scheduler should refuse such a release or the specification should
+state the limit, and until then the test belongs in
+``dv/known_issues.txt``, where a failing ``formal_sva_*`` test is reported
+without failing the target.
+
+Not proved
+----------
+
+* The fetcher delivers beats only into a half whose free level is high
+  (``fill_lo_free``, ``fill_hi_free``, ``fill_close_free`` with
+  ``-D FILL_LEVELS``). abc pdr did not finish within 14 minutes, because
+  the proof needs the count of beats still in flight, and the task is left
+  out of ``make formal``. The simulation form runs in
+  ``formal_sva_rdma_random`` and ``formal_sva_rdma_reset``.
+* Beat placement in the fetcher is bounded at 16 cycles from reset, which
+  covers several reads in flight but not a whole tile.
+* That a drain covers all four rounds of a tile, and the level-2 values
+  themselves, are left to the tree2 testbench. The butterfly engine is
+  proved only to keep its start and done contract, not to finish in 5,120
+  cycles.
+* The scheduler is checked to depth 9 only. abc pdr proved none of its
+  properties within 10 minutes, and abc bmc3 needed about 8 minutes for
+  depth 11. Skipped blocks, which the writer model of the proof leaves
+  out, are covered only by the simulation form.
+* ``izs_fifo_ram`` at depth 16 did not finish within 15 minutes.

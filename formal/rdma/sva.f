@@ -1,0 +1,2 @@
+-f dv/unit/rdma/files.f
+dv/checkers/izs_rdma_formal_chk.sv

@@ -1,0 +1,2 @@
+-f dv/unit/regs/files.f
+dv/checkers/izs_regs_formal_chk.sv

@@ -1,0 +1,70 @@
+// Proof harness of the start, done and blocking contract of the level-2 drain.
+
+module izs_tree2_drain_formal (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        start,
+    input wire        idle,
+    input wire        issue_done,
+    input wire        lower_blocked,
+    input wire        upper_blocked,
+    input wire [31:0] rd_en
+);
+
+  // RESET
+  reg started_reg = 1'b0;
+  reg checked_reg;
+
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+    checked_reg <= started_reg && rst_n;
+  end
+
+  always @(*) begin
+    if (!started_reg) begin
+      assume (!rst_n);
+    end
+  end
+
+  // ISSUE WINDOW
+  // A drain issues from the cycle after an accepted start up to its done pulse.
+  reg issuing_reg;
+  reg accepted_past_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issuing_reg <= 1'b0;
+    end else if (start && idle) begin
+      issuing_reg <= 1'b1;
+    end else if (issue_done) begin
+      issuing_reg <= 1'b0;
+    end
+    accepted_past_reg <= start && idle;
+  end
+
+  // PROPERTIES
+  always @(*) begin
+    if (rst_n) begin
+      drain_lower_blocked : assert (!lower_blocked || rd_en[15:0] == 16'd0);
+      drain_upper_blocked : assert (!upper_blocked || rd_en[31:16] == 16'd0);
+      drain_reads_in_window : assert (rd_en == 32'd0 || issuing_reg && !issue_done);
+      drain_done_in_window : assert (!issue_done || issuing_reg);
+      drain_busy_in_window : assert (!issuing_reg || !idle);
+    end
+    if (rst_n && checked_reg) begin
+      drain_leaves_idle : assert (!accepted_past_reg || !idle);
+    end
+  end
+
+endmodule
+
+bind izs_tree2_drain izs_tree2_drain_formal u_formal (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (start),
+    .idle         (idle),
+    .issue_done   (issue_done),
+    .lower_blocked(lower_blocked),
+    .upper_blocked(upper_blocked),
+    .rd_en        (rd_en)
+);
