@@ -22,6 +22,7 @@ LINT_TOOLS := verilator slang
 .DEFAULT_GOAL := all
 
 include tools/flow.mk
+-include formal/formal.mk
 
 # Every test also builds under Verilator (vtest-NAME), which measures coverage. Options of the
 # house simulator are dropped, plusargs kept.
