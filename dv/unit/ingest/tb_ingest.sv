@@ -619,6 +619,10 @@ module tb_ingest;
     model_feed(copy);
   endtask
 
+  task automatic send_beams(int first, int last);
+    for (int b = first; b <= last; b++) send(new_spectrum(b, 48, 1, $urandom_range(40, 200)));
+  endtask
+
   task automatic send_frame(int beams, int skip_pct);
     for (int b = 0; b < beams; b++) begin
       if ($urandom_range(99) >= skip_pct) send(new_spectrum(b, 48, 1, $urandom_range(40, 200)));
@@ -661,6 +665,14 @@ module tb_ingest;
         sending = 0;
       end
     end
+  end
+
+  // BEATS OF THE SPECTRUM IN FLIGHT
+  int beats_in = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) beats_in <= 0;
+    else if (s_valid && s_ready) beats_in <= s_last ? 0 : beats_in + 1;
   end
 
   // ROW STREAM MONITOR
@@ -901,6 +913,108 @@ module tb_ingest;
     check_counters();
   endtask
 
+  task automatic check_frame_count(longint expected);
+    bit [31:0] value;
+    rd(`IZS_REG_FRAME_LO, value);
+    if (value != expected) fail($sformatf("FRAME_LO %0d, expected %0d", value, expected));
+  endtask
+
+  // Frames 0 to 2 whole, frame 3 ends at beam 40, true frame 4 loses beams 0 to 49, then
+  // frames 5 to 7 whole. The later frames must carry the sample index of the true frame less one.
+  // Every send goes through one call site to keep the coverage build small, since Verilator
+  // inlines the model at each call.
+  task automatic scenario_merged_frame();
+    localparam int MERGED = 3;
+    localparam int TRUE_FRAMES = 8;
+    make_remap(1, 2, 3);
+    make_masks(MAX_BEAMS, 10, -1);
+    set_ctrl(1, 128, 0);
+    set_scalars(MAX_BEAMS, 4'b0011, 16'h0800);
+    commit();
+    run();
+    for (int true_frame = 0; true_frame < TRUE_FRAMES; true_frame++) begin
+      int first;
+      int last;
+      first = true_frame == MERGED + 1 ? 50 : 0;
+      last  = true_frame == MERGED ? 40 : MAX_BEAMS - 1;
+      send_beams(first, last);
+      throttle(4);
+
+      // model against the framing rule as written
+      if (frame != (true_frame <= MERGED ? true_frame : true_frame - 1))
+        fail($sformatf("model frame %0d for true frame %0d", frame, true_frame));
+    end
+    if (n_missing != 9) fail($sformatf("model counts %0d missing, the merge gives 9", n_missing));
+
+    wait_outputs();
+    check_frame_count(frame + 1);
+    check_counters();
+    stop();
+    check_frame_count(frame + 1);
+    check_counters();
+  endtask
+
+  // STOP completes after beat 8 of the in-flight spectrum and before its last beat. That spectrum
+  // is not fed to the model. It counts as queued at STOP and is discarded with no count and no
+  // slot. A short one is read the same way, because its TLAST arrives while STOPPING.
+  task automatic stop_during_spectrum(int in_flight_beam, int beats);
+    Spectrum s;
+    bit [31:0] status;
+    int users[$];
+    int lengths[$];
+    wait_outputs();
+    s = new_spectrum(in_flight_beam, beats, 1, 100);
+    send_q.push_back(s);
+    while (beats_in < 8) @(negedge clk);
+    wr(`IZS_REG_CMD, `IZS_CMD_STOP);
+    if (!sending || beats_in == 0) fail("STOP completed outside the spectrum");
+
+    // model STOP
+    if (open_frame) dead_fill(beams_act);
+    for (int b = 0; b < beams_act; b++) expect_close(b, 15);
+    model_running = 0;
+
+    // short, bad and good arrivals while STOPPING
+    users   = '{0, 200, beams_act - 1};
+    lengths = '{20, 48, 48};
+    foreach (users[i]) send(new_spectrum(users[i], lengths[i], 1, 90));
+    wait_outputs();
+    repeat (200) @(negedge clk);
+    if (exp_q.size() != 0) fail("output after the STOP closes");
+    rd(`IZS_REG_STATUS, status);
+    if (!status[0]) fail("RUNNING cleared before the drain report");
+    check_counters();
+
+    // drain report
+    ev_stopped = 1'b1;
+    @(negedge clk);
+    ev_stopped = 1'b0;
+    rd(`IZS_REG_STATUS, status);
+    if (status[0]) fail("still RUNNING after the stop");
+  endtask
+
+  // Round 0 stops in the middle of a frame, round 1 on the first spectrum of a new frame (short),
+  // round 2 checks that a normal run follows.
+  task automatic scenario_stop_midspectrum();
+    make_remap(1, 0, 3);
+    make_masks(8, 10, -1);
+    set_ctrl(0, 128, 0);
+    set_scalars(8, 4'b0101, 16'h0800);
+    commit();
+    for (int round = 0; round < 3; round++) begin
+      run();
+      for (int f = 0; f < (round == 1 ? 2 : 3); f++) begin
+        send_frame(8, 0);
+        throttle(8);
+      end
+      if (round == 0) send_beams(0, 2);
+      if (round < 2) stop_during_spectrum(round == 0 ? 3 : 0, round == 0 ? 48 : 30);
+      else stop();
+      check_frame_count(frame + 1);
+      check_counters();
+    end
+  endtask
+
   // MODEL DEFAULTS AFTER RESET
   function automatic void model_reset();
     for (int c = 0; c < CH; c++) begin
@@ -993,6 +1107,8 @@ module tb_ingest;
       "boundary_add": scenario_boundary(1);
       "boundary_close": scenario_boundary(2);
       "reset": scenario_reset();
+      "merged_frame": scenario_merged_frame();
+      "stop_midspectrum": scenario_stop_midspectrum();
       default: $fatal(1, "unknown MODE %s", mode);
     endcase
     if (spectra_out == 0) fail("no spectrum came out");
