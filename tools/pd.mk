@@ -1,0 +1,165 @@
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+POPPY ?= poppy
+
+PD_BUILD ?= build/pd
+PD_THREADS ?= $(shell nproc)
+PD_BEAMS ?= 64
+
+# Blocks that make pnr lays out. A block is a unit at its own size, or the top
+# (block "top") at PD_BEAMS.
+PD_BLOCKS ?= skid fifo sched regs rdma tree2 wdma
+PD_BEAMS_wdma ?= 8
+
+# Units that take MAX_BEAMS. A block runs at PD_BEAMS unless PD_BEAMS_<block> says otherwise.
+PD_BEAM_UNITS = ingest tree1 scrunch wdma rdma tree2 detrend boxcar cand sched regs
+
+# The unit test that runs on a synthesized netlist. Its testbench is built for 8 beams.
+PD_NETLIST_TEST ?= sched
+PD_NETLIST_TEST_NAME ?= sched_flow
+PD_TEST_TOP ?= tb_sched
+PD_TEST_PLUSARGS ?= +SCENARIO=flow
+PD_BEAMS_sched ?= 8
+
+# Recursive calls name the makefile that was called, which includes this file.
+PD_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
+
+# LIBRARIES
+PD_PLATFORM = $(FLOW_HOME)/platforms/asap7
+PD_NLDM = $(PD_PLATFORM)/lib/NLDM
+PD_CELL_LIBS = $(PD_NLDM)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+               $(PD_NLDM)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+               $(PD_NLDM)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+               $(PD_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+               $(PD_NLDM)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+PD_MACROS = $(basename $(notdir $(wildcard rtl/macros/*.v)))
+PD_MACRO_LIBS = $(foreach macro,$(PD_MACROS),$(PD_NLDM)/$(macro).lib)
+PD_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+PD_CELL_MODELS = $(wildcard $(PD_PLATFORM)/verilog/stdcell/*RVT*.v) $(PD_PLATFORM)/verilog/stdcell/empty.v
+
+# SOURCES
+# The shipped list less the macro models, plus the files of a unit that the list lacks so far.
+PD_RTL = $(filter-out rtl/macros/%,$(shell grep -v '^+' $(RTL_F)))
+pd_top = $(if $(filter top,$(1)),$(TOP),izs_$(1))
+pd_beams = $(or $(PD_BEAMS_$(1)),$(PD_BEAMS))
+pd_params = $(if $(filter top $(PD_BEAM_UNITS),$(1)),MAX_BEAMS=$(call pd_beams,$(1)))
+pd_sources = $(PD_RTL) $(filter-out $(PD_RTL),$(wildcard rtl/izs_$(1).v rtl/izs_$(1)_*.v) $(PD_EXTRA_$(1)))
+PD_EXTRA_ingest = rtl/izs_zdm_recip.v
+
+# pd_synthesize: $(1) block. Netlist, reference, stages and reports go to $(PD_BUILD)/synth/$(1).
+define pd_synthesize
+	@rm -rf $(PD_BUILD)/synth/$(1) && mkdir -p $(PD_BUILD)/synth/$(1)
+	@echo "synthesis $(1) ($(call pd_top,$(1)) $(call pd_params,$(1)))"
+	@PD_TOP=$(call pd_top,$(1)) PD_PARAMS="$(call pd_params,$(1))" PD_SOURCES="$(call pd_sources,$(1))" \
+	  PD_INCLUDE=rtl PD_LIBS="$(PD_CELL_LIBS) $(PD_MACRO_LIBS)" PD_DONT_USE="$(PD_DONT_USE)" \
+	  PD_SDC=syn/izs_top.sdc PD_OUT=$(PD_BUILD)/synth/$(1) PD_THREADS=$(PD_THREADS) \
+	  $(GATESYN) tools/synth.tcl > $(PD_BUILD)/synth/$(1)/synth.log 2>&1 || \
+	  { grep -E 'ERROR|Error' $(PD_BUILD)/synth/$(1)/synth.log | head -n 20; \
+	    echo "FAIL synthesis $(1) ($(PD_BUILD)/synth/$(1)/synth.log)"; exit 1; }
+endef
+
+.PHONY: synth pnr pd-check-tools
+
+pd-check-tools:
+	@for tool in $(GATESYN) $(LAYPNR) $(EQCHECK) $(POPPY) python3; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+	@test -d "$(FLOW_HOME)/platforms/asap7" || { echo "missing flow: FLOW_HOME=$(FLOW_HOME)"; exit 1; }
+
+# SYNTHESIS
+# The whole design at full size. Fails on negative setup slack and on a memory over 4,096 bits
+# that was built from flops.
+synth: pd-check-tools
+	$(call pd_synthesize,top)
+	@python3 tools/pnr_figures.py synth $(PD_BUILD)/synth/top > $(PD_BUILD)/synth/top/summary.txt; \
+	  rc=$$?; cat $(PD_BUILD)/synth/top/summary.txt; exit $$rc
+
+pd-synth-%: pd-check-tools
+	$(call pd_synthesize,$*)
+
+# LAYOUT
+# Each make call of the flow redoes every stage, so the block folder is removed first.
+pd-layout-%: pd-synth-%
+	@rm -rf $(PD_BUILD)/pnr/$* && mkdir -p $(PD_BUILD)/pnr/$*
+	@echo "layout $* (flow log $(PD_BUILD)/pnr/$*/flow.log)"
+	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(call pd_top,$*) DESIGN_NICKNAME=$* \
+	  WORK_HOME=$(abspath $(PD_BUILD)/pnr/$*) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PD_BUILD)/synth/$*/netlist.v) \
+	  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PD_THREADS) \
+	  finish > $(PD_BUILD)/pnr/$*/flow.log 2>&1 || \
+	  { tail -n 30 $(PD_BUILD)/pnr/$*/flow.log; echo "FAIL layout $*"; exit 1; }
+
+# EQUIVALENCE
+# eqcheck refuses inputs in its working folder, so they are copied one folder below it.
+pd-eq-%:
+	@rm -rf $(PD_BUILD)/eq/$* && mkdir -p $(PD_BUILD)/eq/$*/in
+	@cp $(PD_BUILD)/synth/$*/ref.v $(PD_BUILD)/synth/$*/ref.v.boxes $(PD_BUILD)/eq/$*/in/
+	@cp $(PD_BUILD)/pnr/$*/results/asap7/$*/base/6_final.v $(PD_BUILD)/eq/$*/in/routed.v
+	@cp -r $(PD_BUILD)/synth/$*/stages $(PD_BUILD)/eq/$*/in/stages
+	@sed -e 's|@TOP@|$(call pd_top,$*)|g' -e 's|@LIBS@|$(foreach lib,$(PD_CELL_LIBS) $(PD_MACRO_LIBS),"$(lib)",)|' \
+	  -e 's|,\]|]|' tools/eqcheck_job.yaml > $(PD_BUILD)/eq/$*/job.yaml
+	@echo "equivalence $* (log $(PD_BUILD)/eq/$*/eqcheck.log)"
+	@cd $(PD_BUILD)/eq/$* && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
+	  echo $$? > exit_code; echo "eqcheck $* exit $$(cat exit_code)"
+
+pd-block-%: pd-layout-%
+	@$(PD_MAKE) pd-eq-$*
+
+# NETLIST SIMULATION
+# Both targets below run the netlist that make pnr laid out, so neither synthesizes again.
+
+# A block's netlist from unknown register values with the kit's cell models. Every control
+# output must be known after the reset. PD_PAYLOAD_<block> names one-bit payload that the
+# automatic rule misses: the td_* fields of rdma ride with f_done, and wb_start_valid of wdma
+# is a field of a DONE event under wb_valid.
+PD_PAYLOAD_rdma = td_last_tile td_rd_err
+PD_PAYLOAD_wdma = wb_start_valid
+
+pd-reset-%:
+	@mkdir -p $(PD_BUILD)/sim/$*
+	@python3 tools/pnr_gate_tb.py reset $(PD_BUILD)/synth/$*/netlist.v $(call pd_top,$*) \
+	  $(PD_PAYLOAD_$*) > $(PD_BUILD)/sim/$*/tb_reset.sv
+	@$(POPPY) sim -nospecify --top tb_reset $(PD_BUILD)/sim/$*/tb_reset.sv \
+	  $(PD_BUILD)/synth/$*/netlist.v $(PD_CELL_MODELS) $(wildcard rtl/macros/*.v) \
+	  > $(PD_BUILD)/sim/$*/reset.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(PD_BUILD)/sim/$*/reset.log; then \
+	    echo PASS > $(PD_BUILD)/sim/$*/reset.result; echo "PASS netlist reset $*"; \
+	  else echo FAIL > $(PD_BUILD)/sim/$*/reset.result; \
+	    echo "FAIL netlist reset $* (rc $$rc, $(PD_BUILD)/sim/$*/reset.log)"; fi
+
+# The unit test of PD_NETLIST_TEST on its synthesized netlist. The netlist's top is renamed and
+# wrapped in a module with the RTL's name and parameters. The checker is left out, because it
+# binds to signals inside the RTL.
+PD_GATE_DIR = $(PD_BUILD)/sim/$(PD_NETLIST_TEST)
+PD_TEST_FILES = $(filter dv/%,$(filter-out dv/checkers/%,$(shell cat dv/unit/$(PD_NETLIST_TEST)/files.f)))
+
+pd-netlist-test:
+	@rm -f $(PD_BUILD)/sim/netlist_test.result && mkdir -p $(PD_GATE_DIR)
+	@sed -e 's/^module $(call pd_top,$(PD_NETLIST_TEST))(/module $(call pd_top,$(PD_NETLIST_TEST))_gates(/' \
+	  $(PD_BUILD)/synth/$(PD_NETLIST_TEST)/netlist.v > $(PD_GATE_DIR)/gates.v
+	@python3 tools/pnr_gate_tb.py shim $(PD_BUILD)/synth/$(PD_NETLIST_TEST)/netlist.v \
+	  $(call pd_top,$(PD_NETLIST_TEST)) $(call pd_params,$(PD_NETLIST_TEST)) > $(PD_GATE_DIR)/shim.v
+	@echo "netlist test $(PD_NETLIST_TEST_NAME) (log $(PD_GATE_DIR)/netlist_test.log)"
+	@$(POPPY) sim -nospecify +incdir+rtl --top $(PD_TEST_TOP) --seed $(SEED) +SEED=$(SEED) \
+	  $(PD_TEST_PLUSARGS) $(PD_GATE_DIR)/shim.v $(PD_GATE_DIR)/gates.v $(PD_CELL_MODELS) \
+	  $(wildcard rtl/macros/*.v) $(PD_TEST_FILES) > $(PD_GATE_DIR)/netlist_test.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(PD_GATE_DIR)/netlist_test.log; then \
+	    echo "PASS $(PD_NETLIST_TEST_NAME)" > $(PD_BUILD)/sim/netlist_test.result; \
+	  else echo "FAIL $(PD_NETLIST_TEST_NAME) rc $$rc" > $(PD_BUILD)/sim/netlist_test.result; fi; \
+	  cat $(PD_BUILD)/sim/netlist_test.result
+
+# SIGN-OFF
+# Every block is laid out and checked even after a failure, and the summary decides. Results of
+# an earlier run are removed first, so a step that does not run leaves no result.
+# PD_JOBS blocks run at once, each on PD_THREADS threads.
+PD_JOBS ?= 1
+
+pnr: pd-check-tools
+	@printf '%s\n' $(PD_BLOCKS) | xargs -P $(PD_JOBS) -I BLOCK sh -c '\
+	  rm -rf $(PD_BUILD)/pnr/BLOCK $(PD_BUILD)/eq/BLOCK $(PD_BUILD)/sim/BLOCK; \
+	  $(PD_MAKE) pd-block-BLOCK || echo "FAIL block BLOCK"; \
+	  $(PD_MAKE) pd-reset-BLOCK || true'
+	@$(PD_MAKE) pd-netlist-test || true
+	@python3 tools/pnr_figures.py pnr $(PD_BUILD) $(PD_BLOCKS) > $(PD_BUILD)/pnr_summary.txt; \
+	  rc=$$?; cat $(PD_BUILD)/pnr_summary.txt; exit $$rc

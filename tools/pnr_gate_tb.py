@@ -1,0 +1,118 @@
+#!/usr/bin/env python3
+import re
+import sys
+
+RESET_CYCLES = 16
+CHECK_CYCLES = 8
+
+
+def ports(netlist, top):
+    text = open(netlist).read()
+    body = re.search(rf"^module {re.escape(top)}\s*\(.*?\);(.*?)^endmodule", text, re.S | re.M)
+    if not body:
+        sys.exit(f"module {top} not found in {netlist}")
+    found = []
+    for match in re.finditer(r"^\s*(input|output)\s+(\[(\d+):(\d+)\]\s+)?(\w+)\s*;", body.group(1), re.M):
+        width = abs(int(match.group(3)) - int(match.group(4))) + 1 if match.group(2) else 1
+        found.append((match.group(1), width, match.group(5)))
+    if not found:
+        sys.exit(f"no ports of {top} in {netlist}")
+    return found
+
+
+def reset_bench(netlist, top, payload_names):
+    port_list = ports(netlist, top)
+    names = [name for _, _, name in port_list]
+    if "clk" not in names or "rst_n" not in names:
+        sys.exit(f"{top} needs the ports clk and rst_n")
+
+    lines = ["`timescale 1ns / 1ps", "module tb_reset;", ""]
+    for direction, width, name in port_list:
+        kind = "reg" if direction == "input" else "wire"
+        vector = f"[{width - 1}:0] " if width > 1 else ""
+        lines.append(f"  {kind} {vector}{name};")
+    lines += ["", f"  {top} dut ("]
+    lines += [f"      .{name}({name})," for name in names[:-1]]
+    lines += [f"      .{names[-1]}({names[-1]})", "  );", ""]
+
+    inputs = [name for direction, _, name in port_list if direction == "input" and name != "clk"]
+    outputs = {name for direction, _, name in port_list if direction == "output"}
+
+    # One-bit payload rides beside an output strobe that shares its prefix and ends in "valid"
+    # (tc_valid for tc_cold, m_axi_wvalid for m_axi_wlast), or is named.
+    def payload(name):
+        if name in payload_names:
+            return True
+        if name.endswith("valid"):
+            return False
+        return any(f"{name[:cut]}valid" in outputs for cut in range(1, len(name)))
+
+    controls = [name for direction, width, name in port_list
+                if direction == "output" and width == 1 and not payload(name)]
+    payload_outputs = [name for direction, width, name in port_list
+             if direction == "output" and (width > 1 or payload(name))]
+
+    lines += ["  integer unknown_controls;", "  integer unknown_payload;", "", "  initial begin"]
+    lines.append("    clk = 1'b0;")
+    lines += [f"    {name} = '0;" for name in inputs]
+    lines += ["    forever #1 clk = !clk;", "  end", ""]
+
+    lines += ["  task automatic sample(input integer cycle);", "    begin"]
+    for name in controls:
+        lines += [f"      if ($isunknown({name})) begin",
+                  f"        $display(\"unknown control output {name} at cycle %0d after reset\", cycle);",
+                  "        unknown_controls = unknown_controls + 1;", "      end"]
+    for name in payload_outputs:
+        lines += [f"      if ($isunknown({name})) begin",
+                  f"        $display(\"note: payload output {name} holds unknown bits at cycle %0d\", cycle);",
+                  "        unknown_payload = unknown_payload + 1;", "      end"]
+    lines += ["    end", "  endtask", ""]
+
+    lines += ["  initial begin", "    unknown_controls = 0;", "    unknown_payload = 0;",
+              f"    repeat ({RESET_CYCLES}) @(posedge clk);", "    @(negedge clk);", "    rst_n = 1'b1;",
+              "    @(posedge clk);", "    @(negedge clk);", "    sample(1);",
+              f"    repeat ({CHECK_CYCLES}) @(posedge clk);", "    @(negedge clk);",
+              f"    sample({CHECK_CYCLES + 1});",
+              f"    $display(\"{len(controls)} control outputs, {len(payload_outputs)} payload outputs, %0d unknown controls, %0d unknown payload\",",
+              "             unknown_controls, unknown_payload);",
+              "    if (unknown_controls == 0) $display(\"TEST PASSED\");",
+              "    else $error(\"control outputs unknown after reset\");", "    $finish;", "  end", "",
+              "endmodule"]
+    print("\n".join(lines))
+
+
+def shim(netlist, top, params):
+    port_list = ports(netlist, top)
+    values = [param.split("=", 1) for param in params]
+    if values:
+        lines = [f"module {top} #("]
+        lines += [f"    parameter {name} = {value}," for name, value in values[:-1]]
+        lines += [f"    parameter {values[-1][0]} = {values[-1][1]}", ") ("]
+    else:
+        lines = [f"module {top} ("]
+    declarations = []
+    for direction, width, name in port_list:
+        vector = f"[{width - 1}:0] " if width > 1 else ""
+        declarations.append(f"    {direction} wire {vector}{name}")
+    lines.append(",\n".join(declarations))
+    lines += [");", ""]
+
+    # The netlist was built for these values alone, so any other stops the run.
+    for name, value in values:
+        lines += ["  initial begin", f"    if ({name} != {value}) begin",
+                  f"      $fatal(1, \"netlist of {top} is built for {name} = {value}\");", "    end",
+                  "  end", ""]
+
+    lines += [f"  {top}_gates gates ("]
+    lines.append(",\n".join(f"      .{name}({name})" for _, _, name in port_list))
+    lines += ["  );", "", "endmodule"]
+    print("\n".join(lines))
+
+
+if __name__ == "__main__":
+    if len(sys.argv) >= 4 and sys.argv[1] == "reset":
+        reset_bench(sys.argv[2], sys.argv[3], set(sys.argv[4:]))
+    elif len(sys.argv) >= 4 and sys.argv[1] == "shim":
+        shim(sys.argv[2], sys.argv[3], sys.argv[4:])
+    else:
+        sys.exit("usage: pnr_gate_tb.py reset NETLIST TOP [NAME..] | shim NETLIST TOP [NAME=VALUE..]")
