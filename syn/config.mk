@@ -1,5 +1,7 @@
-export DESIGN_NAME = izs_top
-export DESIGN_NICKNAME = izs_top
+# A single unit is laid out from this same file by DESIGN_NAME, DESIGN_NICKNAME and
+# SYNTH_NETLIST_FILES on the make command line.
+export DESIGN_NAME ?= izs_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export PLATFORM = asap7
 
 PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -16,7 +18,9 @@ RAM_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 f
              fakeram7_256x32 fakeram7_128x64 fakeram_512x8
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# A 10 um halo leaves channels for the wide data buses of the RAM macros, because with 2 um
+# global routing of the write packer stopped on congestion at the macro edges.
+export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
@@ -29,3 +33,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
+
+# TIMING REPAIR
+# Hold is repaired to 10 ps over zero, because repair at a zero margin left ends a fraction of a
+# picosecond short once the routed wires were extracted.
+export HOLD_SLACK_MARGIN = 10
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/final_corners.tcl

@@ -1,0 +1,54 @@
+set corner_file $::env(REPORTS_DIR)/6_corners.rpt
+set stream [open $corner_file w]
+
+# SLACK AT EACH CORNER
+foreach corner $::env(CORNERS) {
+  set setup [worst_slack -max -corner $corner]
+  set hold [worst_slack -min -corner $corner]
+  puts $stream [format "corner %s setup_slack %.2f hold_slack %.2f" $corner $setup $hold]
+}
+
+# DESIGN RULES
+set slew_count [sta::max_slew_violation_count]
+set cap_count [sta::max_capacitance_violation_count]
+puts $stream "slew_violations $slew_count"
+puts $stream "capacitance_violations $cap_count"
+
+# ROUTING
+# A signal net with two pins or more and no wire counts as unrouted.
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net isSpecial] || [$net getSigType] == "POWER" || [$net getSigType] == "GROUND" } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins >= 2 && [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
+puts $stream "unrouted_nets $unrouted"
+
+# CELLS AND AREA
+# Fillers, decaps and taps carry no logic, so they are left out of the count.
+set physical_cells [find_physical_only_masters]
+set block [ord::get_db_block]
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [lsearch -exact $physical_cells [$master getName]] >= 0 } {
+    continue
+  }
+  incr cells
+  set area [expr { $area + [ord::dbu_to_microns [$master getWidth]] *
+    [ord::dbu_to_microns [$master getHeight]] }]
+}
+puts $stream "cells $cells"
+puts $stream [format "area %.1f" $area]
+close $stream
+
+set stream [open $corner_file r]
+foreach line [split [string trim [read $stream]] "\n"] {
+  puts "corners: $line"
+}
+close $stream
