@@ -23,6 +23,7 @@ LINT_TOOLS := verilator slang
 
 include tools/flow.mk
 -include formal/formal.mk
+-include tools/pd.mk
 
 # Every test also builds under Verilator (vtest-NAME), which measures coverage. Options of the
 # house simulator are dropped, plusargs kept.
