@@ -17,6 +17,9 @@ module izs_div #(
 );
 
   localparam REM_W = DEN_W + QUO_W;
+  localparam SUB_W = DEN_W + 2;
+  localparam LOW_W = SUB_W / 2;
+  localparam HIGH_W = SUB_W - LOW_W;
   localparam [QUO_W-1:0] QUO_ONE = 1;
 
   // INPUT REGISTERS
@@ -86,14 +89,23 @@ module izs_div #(
       wire [QUO_W-1:0] quo_in = quo_chain[s*QUO_W+:QUO_W];
 
       // TRIAL SUBTRACT
-      wire [  DEN_W:0] partial = rem_in[BIT+:DEN_W+1];
-      wire [DEN_W+1:0] difference = {1'b0, partial} - {2'b00, den_in};
-      wire             take = !difference[DEN_W+1];
+      // The subtract is split in two halves with the upper half computed for both borrows, so
+      // a wide divisor does not put one long borrow chain into the stage.
+      wire [DEN_W:0] partial = rem_in[BIT+:DEN_W+1];
+      wire [SUB_W-1:0] minuend = {1'b0, partial};
+      wire [SUB_W-1:0] subtrahend = {2'b00, den_in};
+      wire [LOW_W:0] low_difference = {1'b0, minuend[LOW_W-1:0]} - {1'b0, subtrahend[LOW_W-1:0]};
+      wire [HIGH_W-1:0] high_clear = minuend[SUB_W-1:LOW_W] - subtrahend[SUB_W-1:LOW_W];
+      wire [HIGH_W-1:0] high_borrow = minuend[SUB_W-1:LOW_W] + ~subtrahend[SUB_W-1:LOW_W];
+      wire [SUB_W-1:0] difference = {
+        low_difference[LOW_W] ? high_borrow : high_clear, low_difference[LOW_W-1:0]
+      };
+      wire take = !difference[DEN_W+1];
 
-      reg  [QUO_W-1:0] quo_reg;
-      reg  [TAG_W-1:0] stage_tag_reg;
-      reg              valid_reg;
-      reg              overflow_reg;
+      reg [QUO_W-1:0] quo_reg;
+      reg [TAG_W-1:0] stage_tag_reg;
+      reg valid_reg;
+      reg overflow_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
