@@ -177,8 +177,9 @@ module izs_sched #(
   wire ev_take = wb_valid && !open_second_reg && sh_room;
   wire take_open = ev_take && wb_kind == `IZS_WB_OPEN;
   wire take_done = ev_take && wb_kind == `IZS_WB_DONE;
-  wire rel_push = take_done && rel_ready;
-  wire rel_overflow = take_done && !rel_ready;
+  wire rel_lost;
+  wire rel_push = take_done && rel_ready && !rel_lost;
+  wire rel_shed = take_done && (!rel_ready || rel_lost);
   wire shed_cur;
   wire shed_prev;
 
@@ -222,6 +223,24 @@ module izs_sched #(
     end
     if (kill_prev_now) begin
       kill_now_mask[kill_prev_tag] = 1'b1;
+    end
+  end
+
+  // REOPENED OVERLAPS
+  // The writer may open block m + 3 while block m is still open, which takes the buffer that
+  // job m would read as its overlap. The buffer of block m is marked, and its release becomes
+  // a shed, because no hard shed can reach a job that is not yet released.
+  reg [STREAMS*4-1:0] overlap_lost_reg;
+  wire [JS_W-1:0] wb_buffer = {wb_sp, wb_slot};
+
+  assign rel_lost = overlap_lost_reg[wb_buffer];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      overlap_lost_reg <= {(STREAMS * 4) {1'b0}};
+    end else if (take_open) begin
+      overlap_lost_reg[wb_buffer] <= 1'b0;
+      overlap_lost_reg[old_prev_job] <= 1'b1;
     end
   end
 
@@ -305,7 +324,7 @@ module izs_sched #(
       sh_word = open_second_word_reg;
     end else if (open_shed_any) begin
       sh_word = {wb_beam, wb_pass, shed_cur ? old_cur_blk : old_prev_blk};
-    end else if (rel_overflow) begin
+    end else if (rel_shed) begin
       sh_word = {wb_beam, wb_pass, wb_blk};
     end else begin
       sh_push = walk_shed;
@@ -590,7 +609,7 @@ module izs_sched #(
       if (cwerr_valid) begin
         cold_next_reg[{cwerr_beam[BW-1:0], cwerr_pass}] <= 1'b1;
       end
-      if (open_shed_any || rel_overflow) begin
+      if (open_shed_any || rel_shed) begin
         cold_next_reg[wb_sp] <= 1'b1;
       end
       if (walk_shed) begin

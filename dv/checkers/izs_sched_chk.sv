@@ -149,8 +149,12 @@ module izs_sched_chk #(
       if (kill_valid) killed[kill_tag] = 1'b1;
       if (wb_valid && wb_ready) begin
         if (wb_kind == 1'b0) begin
+          // Only a job already released can have a command on offer when its buffers go.
           opened[buffer(wb_beam, wb_pass, wb_blk[1:0])] = int'(wb_blk);
-          cut[int'(wb_beam)*4+int'(wb_pass)] = int'(wb_blk) - 3;
+          if (released[buffer(wb_beam, wb_pass, wb_blk[1:0]+2'd1)] == int'(wb_blk) - 3)
+            cut[int'(wb_beam)*4+int'(wb_pass)] = int'(wb_blk) - 3;
+          else if (released[buffer(wb_beam, wb_pass, wb_blk[1:0])] == int'(wb_blk) - 4)
+            cut[int'(wb_beam)*4+int'(wb_pass)] = int'(wb_blk) - 4;
         end else begin
           assert (opened[buffer(wb_beam, wb_pass, wb_blk[1:0])] == int'(wb_blk))
           else $error("block %0d done in a buffer the writer did not open for it", wb_blk);

@@ -225,9 +225,16 @@ module tb_sched;
   bit cand_hold = 0;
   bit jd_hold = 0;
   bit tag_open[16];  // descriptor issued, job end not yet sent
+  bit blk_open[longint];  // opened by the writer, done not yet seen
+  bit blk_doomed[longint];  // still open when the writer took its ring slot
+  int doomed_sheds = 0;
 
   function automatic int sp(int beam, int pass);
     return beam * 4 + pass;
+  endfunction
+
+  function automatic longint blk_key(int beam, int pass, int blk);
+    return (longint'(sp(beam, pass)) << 32) + longint'(blk);
   endfunction
 
   function automatic int find_job(int beam, int pass, int blk);
@@ -501,10 +508,22 @@ module tb_sched;
           b = find_job(int'(wb_beam), int'(wb_pass), int'(wb_blk) - 3);
           if (holding(a)) expect_shed(a);
           if (holding(b)) expect_shed(b);
+          // job m-3 not yet released also holds slot m mod 4, so its release is shed
+          if (blk_open.exists(blk_key(int'(wb_beam), int'(wb_pass), int'(wb_blk) - 3)))
+            blk_doomed[blk_key(int'(wb_beam), int'(wb_pass), int'(wb_blk)-3)] = 1;
+          blk_open[blk_key(int'(wb_beam), int'(wb_pass), int'(wb_blk))] = 1;
         end else begin
+          longint key;
+          key = blk_key(int'(wb_beam), int'(wb_pass), int'(wb_blk));
           release_job(int'(wb_beam), int'(wb_pass), int'(wb_blk), wb_start_valid,
                       int'(wb_start_pos), wb_start_cfg, int'(wb_end_pos), wb_wr_err,
                       int'(wb_snr_thr), int'(wb_live_count), wb_any_live);
+          if (blk_doomed.exists(key)) begin
+            expect_shed(jobs.size() - 1);
+            doomed_sheds++;
+            blk_doomed.delete(key);
+          end
+          blk_open.delete(key);
         end
       end
 
@@ -672,6 +691,8 @@ module tb_sched;
     fill_q_due.delete();
     jc_q_tag.delete();
     jc_q_due.delete();
+    blk_open.delete();
+    blk_doomed.delete();
     for (int i = 0; i < 16; i++) begin
       tag_job[i]  = -1;
       tag_open[i] = 0;
@@ -881,6 +902,95 @@ module tb_sched;
                    sheds_seen);
             errors++;
           end
+        end else if (scenario == "reopen") begin
+          // The writer opens block m while block m-3 is still open, so it takes the slot that job
+          // m-3 reads as its overlap before that job is released.
+          int depth[STREAMS];
+          int oldest[STREAMS];
+          fill_lat = 30;
+          jc_lat = 50;
+          any_live_pct = 100;
+
+          // four blocks open once, with the back end idle
+          for (int m = 0; m < 5; m++) begin
+            send_event_live(`IZS_WB_OPEN, 3, 0, m, 0, 0, 0, 0, 0, 1);
+            send_event_live(`IZS_WB_DONE, 3, 0, m, m == 0, 20, 0, 1023, 0, 1);
+            wait_idle(50000);
+          end
+          for (int m = 5; m <= 8; m++) send_event_live(`IZS_WB_OPEN, 3, 0, m, 0, 0, 0, 0, 0, 1);
+          for (int m = 5; m <= 8; m++)
+            send_event_live(`IZS_WB_DONE, 3, 0, m, 0, 0, 0, 1023, 0, 1);
+          wait_idle(100000);
+          if (doomed_sheds != 1) begin
+            $error("%0d releases shed after four open blocks, one expected", doomed_sheds);
+            errors++;
+          end
+
+          // four deep for a stretch on pass 3, then back to one
+          send_event_live(`IZS_WB_OPEN, 6, 3, 40, 0, 0, 0, 0, 0, 1);
+          send_event_live(`IZS_WB_DONE, 6, 3, 40, 1, 100, 0, 1023, 0, 1);
+          wait_idle(50000);
+          for (int m = 41; m <= 44; m++) send_event_live(`IZS_WB_OPEN, 6, 3, m, 0, 0, 0, 0, 0, 1);
+          for (int m = 45; m <= 50; m++) begin
+            send_event_live(`IZS_WB_DONE, 6, 3, m - 4, 0, 0, 0, 1023, 0, 1);
+            send_event_live(`IZS_WB_OPEN, 6, 3, m, 0, 0, 0, 0, 0, 1);
+          end
+          for (int m = 47; m <= 50; m++)
+            send_event_live(`IZS_WB_DONE, 6, 3, m, 0, 0, 0, 1023, 0, 1);
+          for (int m = 51; m <= 53; m++) begin
+            send_event_live(`IZS_WB_OPEN, 6, 3, m, 0, 0, 0, 0, 0, 1);
+            send_event_live(`IZS_WB_DONE, 6, 3, m, 0, 0, 0, 1023, 0, 1);
+          end
+          wait_idle(100000);
+
+          // a gap: the writer restarts at block n+3 before block n is done
+          send_event_live(`IZS_WB_OPEN, 1, 1, 70, 0, 0, 0, 0, 0, 1);
+          send_event_live(`IZS_WB_OPEN, 1, 1, 73, 0, 0, 0, 0, 0, 1);
+          send_event_live(`IZS_WB_DONE, 1, 1, 70, 1, 3, 0, 1023, 0, 1);
+          send_event_live(`IZS_WB_DONE, 1, 1, 73, 0, 0, 0, 1023, 0, 1);
+          wait_idle(100000);
+          if (doomed_sheds != 9) begin
+            $error("%0d releases shed after reopened slots, nine expected", doomed_sheds);
+            errors++;
+          end
+
+          // random writer depth up to four on many streams while the back end is slow
+          tc_ready_pct = 40;
+          any_live_pct = 85;
+          for (int i = 0; i < STREAMS; i++) begin
+            depth[i]  = 0;
+            oldest[i] = 100 + $urandom % 8;
+          end
+          for (int n = 0; n < 600; n++) begin
+            int b;
+            int p;
+            int i;
+            b = $urandom % MAX_BEAMS;
+            p = $urandom % 4;
+            i = sp(b, p);
+            if (depth[i] < 4 && (depth[i] == 0 || $urandom % 100 < 55)) begin
+              send_event(`IZS_WB_OPEN, b, p, oldest[i] + depth[i], 0, 0, 0, 0, 0);
+              depth[i]++;
+            end else begin
+              // a stream's first block carries its data start, as after every restart
+              send_event(`IZS_WB_DONE, b, p, oldest[i], !s_live[i] || $urandom % 8 == 0,
+                         $urandom % 1024, 0, 1023, 0);
+              s_live[i] = 1;
+              oldest[i]++;
+              depth[i]--;
+            end
+            repeat ($urandom % 20) @(posedge clk);
+          end
+          for (int i = 0; i < STREAMS; i++) begin
+            while (depth[i] > 0) begin
+              send_event(`IZS_WB_DONE, i / 4, i % 4, oldest[i], !s_live[i], 0, 0, 1023, 0);
+              s_live[i] = 1;
+              oldest[i]++;
+              depth[i]--;
+            end
+            s_live[i] = 0;
+          end
+          tc_ready_pct = 100;
         end else if (scenario == "hard") begin
           // the back end stalls, so the writer catches up with held buffers
           fill_lat = 200;
@@ -976,13 +1086,14 @@ module tb_sched;
       $error("%0d sheds in a flow that keeps up", sheds_seen);
       errors++;
     end
-    if ((scenario == "hard" || scenario == "soft") && sheds_seen == 0) begin
+    if ((scenario == "hard" || scenario == "soft" || scenario == "reopen") && sheds_seen == 0) begin
       $error("scenario %s shed nothing", scenario);
       errors++;
     end
-    $display("sched %s: %0d jobs, %0d done, %0d skipped, %0d tiles, %0d sheds, %0d kills, %0d cycles",
-             scenario, jobs.size(), jobs_done, skipped_seen, tiles_seen, sheds_seen, kills_seen,
-             cycle);
+    $display(
+        "sched %s: %0d jobs, %0d done, %0d skipped, %0d tiles, %0d sheds (%0d on release), %0d kills, %0d cycles",
+        scenario, jobs.size(), jobs_done, skipped_seen, tiles_seen, sheds_seen, doomed_sheds,
+        kills_seen, cycle);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;

@@ -10,3 +10,5 @@ $(eval $(call sim_test,sched_xstart,dv/unit/sched/files.f,tb_sched,+SCENARIO=har
 $(eval $(call sim_test,sched_xstart_amend,dv/unit/sched/files.f,tb_sched,+SCENARIO=amend +XIDLE))
 TESTS += sched_stale
 $(eval $(call sim_test,sched_stale,dv/unit/sched/files.f,tb_sched,+SCENARIO=stale +XIDLE))
+TESTS += sched_reopen
+$(eval $(call sim_test,sched_reopen,dv/unit/sched/files.f,tb_sched,+SCENARIO=reopen +XIDLE))
