@@ -227,15 +227,12 @@ fails at depth 12. A butterfly engine that raises done before its last
 write did not finish within 5 minutes, and a drain that stops after one
 round passes, because the engine contracts do not cover either.
 
-The checker ``a_tile_prev_written`` fails in ``formal_sva_sched_stale``.
-That scenario opens four blocks of one stream before closing the oldest,
-and the scheduler then offers tiles of block 17 whose overlap slot already
-holds block 20. The real writer closes a block within 7 samples of its end
-and never gets four blocks ahead, so the proof assumes at most two. Either
-the scheduler should refuse such a release or the specification should
-state the limit, and until then the test belongs in
-``dv/known_issues.txt``, where a failing ``formal_sva_*`` test is reported
-without failing the target.
+The checker ``a_tile_prev_written`` runs in ``formal_sva_sched_stale``.
+That scenario opens four blocks of one stream before closing the oldest.
+The scheduler sheds the job whose overlap buffer the writer reopens
+before the job's release, so no tile of that job reads the reopened
+buffer. The bounded proof still assumes at most two open blocks per
+stream, so the four-deep case is covered by simulation only.
 
 Not proved
 ----------
