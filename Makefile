@@ -94,7 +94,7 @@ clean:
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the tree.
 .PHONY: mutants
 mutants:
-	python3 scripts/run_mutants.py --root $(BUILD)/mutants --seed $(SEED)
+	python3 scripts/run_mutants.py --root $(BUILD)/mutants --seed $(SEED) --jobs $(TEST_JOBS)
 
 # OUTSIDE CI
 -include dv/accuracy/accuracy.mk
