@@ -212,8 +212,9 @@ Results
 ``make formal`` (the ``formal`` target of ``formal/formal.mk``) was run on
 the RTL of the working tree. All 15 proof tasks passed, unbounded where
 the engine is pdr and to the stated depth elsewhere. 14 of the 15
-``formal_sva_*`` tests passed, and ``formal_sva_sched_stale`` failed, as
-described below. The target took 316 s on two cores that other jobs also
+``formal_sva_*`` tests passed, and ``formal_sva_sched_stale`` failed on
+that run. After the scheduler change described below it passes. The
+target took 316 s on two cores that other jobs also
 loaded, most of it in ``ram_d12`` (126 s), ``ram_d10`` (57 s) and the two
 fetcher tasks (71 s).
 
