@@ -2,7 +2,7 @@
 SEED ?= 1
 BEAMS ?= 2
 BUILD ?= build
-QUICK ?= 0
+QUICK ?= 1
 # Tests run side by side, each with its own log and result file.
 TEST_JOBS ?= $(shell nproc)
 
