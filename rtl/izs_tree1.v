@@ -168,6 +168,7 @@ module izs_tree1 #(
   wire [ENTRY_W-1:0] step_table[0:FULL_STEPS+SKIP_STEPS-1];
 
   genvar gi;
+  genvar gs;
   generate
     for (gi = 0; gi < FULL_STEPS; gi = gi + 1) begin : g_full_step
       assign step_table[gi] = step_entry(1'b0, gi);
@@ -189,7 +190,6 @@ module izs_tree1 #(
   wire [$clog2(DESC_DEPTH+1)-1:0] desc_level;
 
   // INPUT SLOTS
-  reg [79:0] slot_mem[0:127];
   reg [1:0] slot_full_reg;
   reg wr_slot_reg;
   reg rd_slot_reg;
@@ -234,12 +234,6 @@ module izs_tree1 #(
     scr_snr_thr,
     scr_live_count
   };
-
-  always @(posedge clk) begin
-    if (data_accept) begin
-      slot_mem[{wr_slot_reg, scr_beat[5:0]}] <= scr_rows;
-    end
-  end
 
   // Tree bookkeeping runs the cycle after beat 0, long before the half completes.
   wire [7:0] tree_index = {tree_beam_reg, tree_pass_reg};
@@ -569,9 +563,33 @@ module izs_tree1 #(
   wire [LANES*OUT_W-1:0] even_out;
   wire [LANES*OUT_W-1:0] odd_out;
 
+  // Lane gi takes beats 4gi to 4gi+3 of a half. Every lane has one row RAM per slot, because a
+  // half is written into one slot while the other is read. Stage-1 reads are issued from the
+  // lookup stage so the beat is ready at issue.
+  wire rows_read = q1_valid_reg && q1_stage == 3'd1;
+
   generate
     for (gi = 0; gi < LANES; gi = gi + 1) begin : g_lane
-      wire [79:0] row_beat = slot_mem[{i_slot_reg, gi[3:0], i_group_reg[3:2]}];
+      wire [79:0] slot_beat[0:1];
+
+      for (gs = 0; gs < 2; gs = gs + 1) begin : g_slot
+        wire write = data_accept && wr_slot_reg == gs[0] && scr_beat[5:2] == gi[3:0];
+        wire read = rows_read && q1_slot_reg == gs[0];
+
+        izs_ram_sp #(
+            .WIDTH(80),
+            .DEPTH(4)
+        ) u_rows (
+            .clk(clk),
+            .en(write || read),
+            .we(write),
+            .addr(write ? scr_beat[1:0] : q1_group[3:2]),
+            .wdata(scr_rows),
+            .rdata(slot_beat[gs])
+        );
+      end
+
+      wire [79:0] row_beat = slot_beat[i_slot_reg];
       wire [19:0] row_pair = row_beat[20*i_group_reg[1:0]+:20];
 
       izs_tree1_lane #(
