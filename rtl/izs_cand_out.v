@@ -165,7 +165,8 @@ module izs_cand_out #(
 
   // SHED COUNTERS
   reg [15:0] shed_count_reg[0:SHED_SLOTS-1];
-  reg [`IZS_BLK_W-1:0] shed_first_reg[0:SHED_SLOTS-1];
+  reg [SHED_SLOTS-1:0] shed_bank_reg;  // bank holding the latest first block
+  reg shed_read_bank_reg;
   reg [SHED_SLOTS-1:0] shed_pending_reg;
   reg [SHED_IDX_W-1:0] shed_pick_reg;
   reg [15:0] shed_count_cap_reg;
@@ -201,24 +202,63 @@ module izs_cand_out #(
     end
   end
 
+  // FIRST SHED BLOCK
+  // The first block is read while picking and may be written in the same cycle, so it sits in
+  // two single-port banks. A write goes to the bank not being read, and shed_bank_reg records
+  // where the latest value of each entry lives. The picked entry is pending and cannot be written
+  // while picking, so the early read returns what the capture cycle would have seen.
+  wire first_write = sh_valid && (!shed_pending_reg[sh_index] || sh_hits_capture);
+  wire first_read = out_state_reg == OUT_SHED_PICK;
+  wire read_bank = shed_bank_reg[shed_first_set];
+  wire write_bank = first_read ? !read_bank : 1'b0;
+  wire [`IZS_BLK_W-1:0] first_rdata[0:1];
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < 2; gb = gb + 1) begin : g_first_bank
+      wire write = first_write && write_bank == gb[0];
+      wire read = first_read && read_bank == gb[0];
+
+      izs_ram_sp #(
+          .WIDTH(`IZS_BLK_W),
+          .DEPTH(SHED_SLOTS)
+      ) u_first (
+          .clk(clk),
+          .en(write || read),
+          .we(write),
+          .addr(write ? sh_index : shed_first_set),
+          .wdata(sh_blk),
+          .rdata(first_rdata[gb])
+      );
+    end
+  endgenerate
+
+  wire [`IZS_BLK_W-1:0] first_block = first_rdata[shed_read_bank_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shed_bank_reg <= {SHED_SLOTS{1'b0}};
+    end else if (first_write) begin
+      shed_bank_reg[sh_index] <= write_bank;
+    end
+  end
+
   always @(posedge clk) begin
     if (sh_valid) begin
       if (!shed_pending_reg[sh_index] || sh_hits_capture) begin
         shed_count_reg[sh_index] <= 16'd1;
-        shed_first_reg[sh_index] <= sh_blk;
       end else if (shed_count_reg[sh_index] != 16'hFFFF) begin
         shed_count_reg[sh_index] <= shed_count_reg[sh_index] + 16'd1;
       end
     end
-    if (out_state_reg == OUT_SHED_PICK) begin
+    if (first_read) begin
       shed_pick_reg <= shed_first_set;
+      shed_read_bank_reg <= read_bank;
     end
     if (shed_capture) begin
       shed_count_cap_reg <= shed_count_reg[shed_pick_reg];
-      shed_first_cap_reg <= shed_first_reg[shed_pick_reg];
-      shed_k0_reg <= block_k0(
-          shed_pick_reg[4:2], shed_pick_reg[1:0], shed_first_reg[shed_pick_reg]
-      );
+      shed_first_cap_reg <= first_block;
+      shed_k0_reg <= block_k0(shed_pick_reg[4:2], shed_pick_reg[1:0], first_block);
     end
   end
 
