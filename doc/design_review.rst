@@ -26,8 +26,7 @@ revised architecture added the last six rows.
      - Each row bank is four sub-banks interleaved by sample index, read and
        write cycles alternate, and the shifted upper stream is realigned
        from the previous word.
-     - planned: tree2 unit test of cycles per tile and lane use, full-load
-       run reporting tree2 utilization
+     - ``tree2_stream`` (5,136 compute cycles per tile, tile period 5,656), ``make perf`` for tree2 utilization at full load
    * - R2
      - At 64 beams with all passes, every eighth frame needs four trees per
        beam, 640 cycles per 491.5-cycle slot. The backlog reaches 20 spectra
@@ -36,8 +35,7 @@ revised architecture added the last six rows.
      - The skip of trials below 512 in passes 1 to 3 is required (96 cycles
        per decimated tree), per-beam sample phases spread the decimated
        work, and the FIFO holds one whole frame.
-     - planned: tree1 cycles per tree for each pass, full-load run with no
-       drop, whole frames at line rate
+     - ``tree1_basic`` and ``tree1_random`` (cycles per tree per pass), ``top_linerate`` (whole frames at line rate), ``make perf`` (drops at full load)
    * - R3
      - 8-bit saturating rows clip wherever two channels share a row. A
        uniform 1/f^2 map of a 1.5:1 band at mean 128 clips half the time in
@@ -45,8 +43,7 @@ revised architecture added the last six rows.
      - serious
      - Rows are 10 bits (up to four channels, saturating at 1,023), level-1
        words 15 bits in a 16-bit memory word.
-     - planned: top-level test with a wide-band remap and mean-128 data,
-       bit-exact against the model
+     - ``top_wideband``, ``ingest_rows``
    * - R4
      - Tables swapped at arrival time give spectra of block n - 1 still in
        the FIFO the tables of block n, and block n - 1's jobs threshold with
@@ -55,8 +52,7 @@ revised architecture added the last six rows.
      - The boundary is a point in ingest's processing order, spectra and
        jobs carry their configuration, and job descriptors copy
        ``SNR_THR``, ``PASS_EN``, decimation mode and live count.
-     - planned: commits of REMAP, MASK, ``SNR_THR`` and ``BEAMS`` at
-       boundaries under traffic with the FIFO part full
+     - ``ingest_boundary``, ``ingest_boundary_add``, ``top_reconfig``
    * - R5
      - A fully masked beam has all-zero trials, so baseline and scale are 0
        and every test passes: 32 junk records and STORM in every job. Zeros
@@ -65,8 +61,7 @@ revised architecture added the last six rows.
      - sigma has a floor of one LSB, a job with no live row sends its
        summary only, and samples whose sweep leaves the valid range are not
        searched or detrended.
-     - planned: one beam fully masked (summaries only), first blocks after
-       RUN at 8 beams with noise
+     - ``top_masked``, ``back_flat``
    * - R6
      - With the output stalled for four block periods, job n holds buffer
        n - 1 until its summary leaves, the writer reuses a buffer that a
@@ -75,8 +70,7 @@ revised architecture added the last six rows.
      - Buffers free when the last tile is filled, a running job shed by the
        writer gets no more fills, consecutive sheds share one summary, and
        cand drops records only before a job's first one.
-     - planned: output held for four block periods under traffic, ring
-       ownership assertion
+     - ``top_stall``, ``back_out_stall``, ``sched_hard``, ring ownership assertions in the scheduler checker
    * - R7
      - Two COMMITs five cycles apart while idle swap onto a half-refilled
        bank, and a COMMIT in the first cycle after reset activates
@@ -84,8 +78,7 @@ revised architecture added the last six rows.
      - serious
      - Table accesses and ``CMD`` writes wait during a refill or the reset
        clear, and a COMMIT while one is pending ends in PSLVERR.
-     - planned: back-to-back COMMITs while idle, COMMIT in the first cycle
-       after reset, assertion of no swap during a refill
+     - ``regs_tables``, no-swap-during-refill assertion in the register checker
    * - R8
      - SLVERR on the last burst of a tile zeroes samples that detrend to
        about -1,024 row means, enter the boxcar ring and carry into the next
@@ -94,7 +87,7 @@ revised architecture added the last six rows.
      - A tile with a read error is not searched, its detrend carry is
        written back as loaded and its boxcar and selection state empty, and
        a carry read error starts that trial cold.
-     - planned: SLVERR mid-pass with a pulse in the next block
+     - ``top_slverr``, ``back`` (read-error tile)
    * - R9
      - Firmware writes STOP after the input ends. Frames advance only on
        spectra, so the boundary STOP waits for never comes and the block
@@ -102,8 +95,7 @@ revised architecture added the last six rows.
      - serious
      - STOP closes the current frame with dead fill and every open block at
        once, drains the jobs, then goes idle.
-     - planned: STOP after the input ends mid-block, idle within the stated
-       bound
+     - ``ingest_framing`` (STOP mid-frame), every top-level test ends with STOP and a drain
    * - R10
      - Every block end flushes every beam's cut groups in one frame (28,000
        to 33,000 W beats in 31,457 cycles), and a beam with phase 0 rewrites
@@ -111,8 +103,7 @@ revised architecture added the last six rows.
      - moderate
      - Packing groups run on across block ends, and a straddling group goes
        out as two bursts when it completes.
-     - planned: full-load run with write backpressure, assertion that a
-       packing slot is not rewritten before its burst left
+     - ``wdma_random`` and ``wdma_rate_bp`` with the packing-slot assertion, ``make perf``
    * - R11
      - A baseline interpolated between the two latest level-3 points lags
        about 3,000 samples and differs from a centred 2,000-sample running
@@ -121,7 +112,7 @@ revised architecture added the last six rows.
      - The equivalent window is the hardware's own, 2,000 samples centred
        1.5 x 2,000 behind the sample, and warm-up is excluded and stated.
        The margin stays thin.
-     - planned: accuracy run, baseline comparison
+     - ``make accuracy`` (baseline comparison; the target is missed, see the README)
    * - R12
      - The tree's delays depart from the linear sweep by up to 1.7 samples,
        so a width-1 pulse keeps about 0.69 of its brute-force S/N and most
@@ -129,20 +120,20 @@ revised architecture added the last six rows.
      - serious
      - None within the tree the requirements fix. It is stated as a limit,
        and intra-subband delay correction is later work.
-     - planned: accuracy run reporting recovery and S/N per width and pass
+     - ``make accuracy`` (recovery and S/N ratio per width and pass; the target is missed, see the README)
    * - R13
      - The drain frees the upper half of a shared buffer only in its last
        round, so a tile turns around in 5,400 to 5,800 cycles, not 5,120.
      - moderate
      - Accepted. tree2 load is about 51% and the budget says so.
-     - planned: full-load run reporting tree2 utilization and job latency
+     - ``tree2_stream``, ``make perf``
    * - R14
      - Frame k carries beams 0 to 40, beams 0 to 49 of frame k + 1 are
        lost, and beams 50 to 63 of k + 1 join frame k. Every later sample
        index is one short.
      - moderate
      - None from beam order alone. The specification states the limit.
-     - planned: merged-frame test showing the stated behaviour
+     - ``ingest_merged_frame``
    * - R15
      - A mask, remap, zero-DM or decimation change mid-run leaves sweeps that
        mix rows of both configurations, and level-1 delay lines, baseline
@@ -152,8 +143,7 @@ revised architecture added the last six rows.
      - The change is a new start of valid data for the affected beams and
        passes. Sweeps crossing it are not searched, carries start cold, and
        the job is flagged CFG_EDGE.
-     - planned: mask and remap commits under traffic with a pulse straddling
-       the change, bit-exact
+     - ``top_cfg_change``, ``top_reconfig``, ``scrunch_pass_enable``
    * - R16
      - A live-row count taken from the data would fall when a spectrum is
        dead-filled, so a block ending on a missing spectrum reports a wrong
@@ -162,14 +152,13 @@ revised architecture added the last six rows.
      - Live rows derive from mask and remap only, the count is sampled at
        the block's last data sample, and a job is skipped only if no live
        row existed in the whole block.
-     - planned: missing spectra at a block end, beam masked for part of a
-       block
+     - ``top_lost_end``
    * - R17
      - With the saturating-sum decimation a pass-3 row reaches 1,023, and a
        trial of 1,024 rows exceeds the 18-bit level-2 word and wraps.
      - serious
      - Level-2 words are 20 bits in the tile and on the back-end lanes.
-     - planned: pass 3 in sum mode with full-scale input, bit-exact
+     - ``top_sum_fullscale``
    * - R18
      - A table write after COMMIT and before the boundary lands in the bank
        about to be activated (or is lost to the refill), so part of a
@@ -177,8 +166,7 @@ revised architecture added the last six rows.
      - serious
      - Writes to shadowed registers and tables while COMMIT_PENDING end in
        PSLVERR and change nothing.
-     - planned: shadow writes while a COMMIT is pending, including the
-       activation cycle
+     - ``top_pending_write``, ``regs_basic``
    * - R19
      - Soft shed takes the oldest queued job of the highest enabled pass.
        When that pass has no queued job, nothing is shed and the beam stays
@@ -186,11 +174,11 @@ revised architecture added the last six rows.
      - moderate
      - Soft shed takes the beam's queued job of the highest pass that has
        one queued.
-     - planned: overload with pass 3 idle and lower passes queued
+     - ``sched_soft``; the top level cannot see which queued job is shed
    * - R20
      - The robust scale applies the median-absolute-deviation factor 1.4826
        to averaged absolute deviations, overestimating sigma by about 18%
        and lowering every S/N by the same.
      - serious
      - The factor is sqrt(pi/2), 20534 in Q2.14.
-     - planned: detrend unit test of sigma on Gaussian noise, accuracy run
+     - ``make accuracy`` (sigma against NumPy on pure noise, 0.990 to 1.006)
