@@ -98,3 +98,4 @@ mutants:
 
 # OUTSIDE CI
 -include dv/accuracy/accuracy.mk
+-include dv/perf/perf.mk

@@ -1,0 +1,4 @@
+-f rtl/izs_top.f
++incdir+dv/tb
+dv/tb/izs_tb_if.sv
+dv/perf/tb_perf.sv
