@@ -99,3 +99,4 @@ mutants:
 # OUTSIDE CI
 -include dv/accuracy/accuracy.mk
 -include dv/perf/perf.mk
+-include dv/coverage/coverage.mk

@@ -1,0 +1,150 @@
+# The guard lets the top Makefile include this file while a recursive call also names it.
+ifndef COV_MK_INCLUDED
+COV_MK_INCLUDED := 1
+
+COV_SELF := $(lastword $(MAKEFILE_LIST))
+COV_TOP_MAKEFILE := $(firstword $(MAKEFILE_LIST))
+COV_DIR ?= $(BUILD)/coverage
+COV_JOBS ?= $(shell nproc 2> /dev/null || echo 4)
+COV_BUILD_JOBS ?= 4
+# Code instrumented for coverage is several times larger, and -O1 compiles it in about half the
+# time of the default -Os. The ingest testbench compiles into one coroutine of about 130,000
+# lines that takes half an hour at -O1 on a loaded machine and one minute at -O0, and its runs
+# last seconds, so it is built at -O0.
+COV_OPT_FAST ?= -O1
+COV_OPT_FAST.tb_ingest ?= -O0
+# Tops of the slowest builds, started first
+COV_SLOW_TOPS ?= tb_ingest tb_top
+COV_RUN_TIMEOUT ?= 3600
+COV_EXCLUSIONS ?= dv/coverage/exclusions.txt
+COV_POINTS := dv/coverage/izs_cover.sv
+COV_REPORT := dv/coverage/report.py
+COV_CONFIG := dv/coverage/coverage.vlt
+COV_FLAGS := --coverage-line --coverage-user $(COV_CONFIG)
+
+# TEST TABLE
+# The test fragments are read a second time with a sim_test that only records the file list,
+# top module and plusargs of each test. Options of the house simulator are dropped, as in vtest.
+define cov_nl
+
+
+endef
+
+cov_saved_sim_test := $(value sim_test)
+cov_saved_tests := $(TESTS)
+cov_saved_quick_tests := $(QUICK_TESTS)
+
+define sim_test
+COV_LIST.$(1) := $(2)
+COV_TOP.$(1) := $(3)
+COV_ARGS.$(1) := $(filter +%,$(4))
+endef
+
+include $(filter dv/unit/%/unit.mk dv/tb/top.mk,$(MAKEFILE_LIST))
+
+$(eval define sim_test$(cov_nl)$(cov_saved_sim_test)$(cov_nl)endef)
+TESTS := $(cov_saved_tests)
+QUICK_TESTS := $(cov_saved_quick_tests)
+
+# Sign-off takes the whole suite, whatever QUICK says.
+COV_TESTS ?= $(TESTS)
+COV_UNKNOWN := $(foreach test,$(COV_TESTS),$(if $(COV_TOP.$(test)),,$(test)))
+
+# BUILD GROUPS
+# Tests that share a file list and a top module share one build.
+cov_group = $(subst /,.,$(basename $(COV_LIST.$(1)))).$(COV_TOP.$(1))
+cov_reverse = $(if $(1),$(call cov_reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
+cov_sublists = $(shell sed -n 's/^-f[[:space:]]*//p' $(1))
+cov_all_lists = $(1) $(foreach list,$(call cov_sublists,$(1)),$(call cov_all_lists,$(list)))
+# The cover points are bound into izs_top, izs_regs and izs_ingest, so builds with one of them
+# take the cover file.
+cov_has_bound = $(shell grep -lE '(^|/)izs_(top|regs|ingest)\.v[[:space:]]*$$' \
+  $(call cov_all_lists,$(1)))
+
+# Tests whose build holds no RTL file measure nothing here, so they are listed and not built.
+cov_has_rtl = $(shell grep -lE '^rtl/(common/)?[^/ ]+\.v[[:space:]]*$$' $(call cov_all_lists,$(1)))
+COV_NO_RTL := $(foreach test,$(filter-out $(COV_UNKNOWN),$(COV_TESTS)),\
+  $(if $(call cov_has_rtl,$(COV_LIST.$(test))),,$(test)))
+COV_KNOWN := $(filter-out $(COV_UNKNOWN) $(COV_NO_RTL),$(COV_TESTS))
+COV_GROUPS := $(sort $(foreach test,$(COV_KNOWN),$(call cov_group,$(test))))
+
+# Tests of the slowest builds start first, then the others from the end of TESTS, where the
+# top-level tests stand.
+cov_slow = $(foreach test,$(1),$(if $(filter $(COV_TOP.$(test)),$(COV_SLOW_TOPS)),$(test)))
+COV_ORDER := $(call cov_slow,$(COV_KNOWN)) \
+  $(call cov_reverse,$(filter-out $(call cov_slow,$(COV_KNOWN)),$(COV_KNOWN)))
+
+# Verilator skips a build whose sources and options are unchanged. Its own make runs outside the
+# jobserver, so --build-jobs sets its parallelism and the runs are not starved of job slots.
+define cov_build_rule
+.PHONY: cov-build-$(1)
+cov-build-$(1):
+	@mkdir -p $(COV_DIR)/obj/$(1) $(COV_DIR)/logs
+	@start=$$$$(date +%s); \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL verilator --binary --timing --assert -Wno-fatal \
+	  --x-initial unique $(COV_FLAGS) --build-jobs $(COV_BUILD_JOBS) \
+	  -MAKEFLAGS OPT_FAST=$(or $(COV_OPT_FAST.$(3)),$(COV_OPT_FAST)) -f $(2) $(if $(call cov_has_bound,$(2)),$(COV_POINTS)) \
+	  --top-module $(3) -Mdir $(COV_DIR)/obj/$(1) -o sim $(VERILATOR_OPTIONS) \
+	  > $(COV_DIR)/logs/build.$(1).log 2>&1 || \
+	  { echo "FAIL build $(1) ($(COV_DIR)/logs/build.$(1).log)"; exit 1; }; \
+	echo "built $(1) in $$$$(($$$$(date +%s) - start)) s"
+endef
+
+# A run passes only with exit status 0, a line starting "TEST PASSED" and a coverage file.
+define cov_run_rule
+.PHONY: cov-run-$(1)
+cov-run-$(1): cov-build-$(2)
+	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/results $(COV_DIR)/logs
+	@rm -f $(COV_DIR)/dat/$(1).dat
+	@start=$$$$(date +%s); \
+	timeout $(COV_RUN_TIMEOUT) $(COV_DIR)/obj/$(2)/sim +verilator+seed+$(SEED) \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DIR)/dat/$(1).dat \
+	  +SEED=$(SEED) +BEAMS=$(BEAMS) $(COV_ARGS.$(1)) > $(COV_DIR)/logs/$(1).log 2>&1; rc=$$$$?; \
+	if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' $(COV_DIR)/logs/$(1).log && \
+	  [ -f $(COV_DIR)/dat/$(1).dat ]; then \
+	  echo PASS > $(COV_DIR)/results/$(1).result; \
+	  echo "PASS $(1) in $$$$(($$$$(date +%s) - start)) s"; \
+	else \
+	  echo "FAIL rc $$$$rc" > $(COV_DIR)/results/$(1).result; rm -f $(COV_DIR)/dat/$(1).dat; \
+	  echo "FAIL $(1) (rc $$$$rc, $(COV_DIR)/logs/$(1).log)"; \
+	fi
+endef
+
+$(foreach test,$(COV_KNOWN),$(if $(filter cov-build-$(call cov_group,$(test)),$(cov_built)),,\
+  $(eval cov_built += cov-build-$(call cov_group,$(test)))\
+  $(eval $(call cov_build_rule,$(call cov_group,$(test)),$(COV_LIST.$(test)),$(COV_TOP.$(test))))))
+$(foreach test,$(COV_KNOWN),$(eval $(call cov_run_rule,$(test),$(call cov_group,$(test)))))
+
+.PHONY: coverage cov-runs
+
+cov-runs: $(addprefix cov-run-,$(COV_ORDER))
+
+# Only passing runs are merged. The report fails on a failed or missing run that is not a known
+# issue, on a total below the target, on a bad exclusion and on an unmet cover point.
+coverage:
+	@command -v verilator_coverage > /dev/null || { echo "missing tool: verilator_coverage"; exit 1; }
+	@start=$$(date +%s); \
+	rm -rf $(COV_DIR)/dat $(COV_DIR)/results $(COV_DIR)/logs $(COV_DIR)/annotated; \
+	mkdir -p $(COV_DIR)/results; \
+	echo "coverage: $(words $(COV_KNOWN)) tests in $(words $(COV_GROUPS)) builds"; \
+	$(MAKE) --no-print-directory -f $(COV_TOP_MAKEFILE) -f $(COV_SELF) -k -j$(COV_JOBS) cov-runs \
+	  BUILD=$(BUILD) SEED=$(SEED) BEAMS=$(BEAMS) COV_TESTS="$(COV_TESTS)"; \
+	dats=$$(ls $(COV_DIR)/dat/*.dat 2> /dev/null); status=0; \
+	if [ -n "$$dats" ]; then \
+	  verilator_coverage --write $(COV_DIR)/merged.dat $$dats > $(COV_DIR)/merge.log 2>&1 && \
+	  verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
+	    >> $(COV_DIR)/merge.log 2>&1 || \
+	    { echo "coverage: merge failed ($(COV_DIR)/merge.log)"; status=1; }; \
+	else \
+	  rm -f $(COV_DIR)/merged.dat; \
+	fi; \
+	python3 $(COV_REPORT) --dat $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
+	  --points $(COV_POINTS) --results $(COV_DIR)/results --known dv/known_issues.txt \
+	  --tests "$(COV_KNOWN)" --unknown "$(COV_UNKNOWN)" --no-rtl "$(COV_NO_RTL)" \
+	  --obj-dir $(COV_DIR)/obj --detail $(COV_DIR)/uncovered.txt \
+	  > $(COV_DIR)/report.txt || status=1; \
+	cat $(COV_DIR)/report.txt; \
+	echo "coverage: wall time $$(($$(date +%s) - start)) s"; \
+	exit $$status
+
+endif
