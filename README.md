@@ -82,9 +82,9 @@ quoted as they stand; a missed one is also in the known issues.
 
 | figure | target | requirement | measured |
 |---|---|---|---|
-| dropped spectra and shed passes over two native blocks at 64 beams, all passes, 400-cycle memory latency, random backpressure | `make perf` | no dropped spectrum, no shed pass | 0 dropped, 0 shed (native blocks 1 and 2 of a 3,618-frame run) |
-| utilization at that load | `make perf` | reported | tree1 49.6%, tree2 46.9%, back end 37.4%, AXI read 0.236 and write 0.211 beats per cycle, 32 reads outstanding at most |
-| candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | at most 0.636 block periods over all 328 jobs of the run |
+| dropped spectra and shed passes over two native blocks at 64 beams, all passes, 400-cycle memory latency, random backpressure | `make perf` | no dropped spectrum, no shed pass | 0 dropped, 0 shed (native blocks 1 and 2 of a 4,097-frame run; passes 1 to 3 enter only through their first, partial blocks) |
+| utilization at that load | `make perf` | reported | tree1 49.6%, tree2 46.9%, back end 37.4%, AXI write 0.211 and read 0.236 beats per cycle (0.332 while the measured jobs run), 32 reads outstanding at most |
+| candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | at most 0.636 block periods over the 240 measured jobs, 0.640 over all 360 jobs of the run |
 | pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | 87.5% (14 of 16, seed 1, 2 beams); both misses are width 1 |
 | reported S/N over NumPy's S/N | `make accuracy` | within 20% | 0.91 (width 2), 0.93 to 1.14 (widths 4 to 256) |
 | baseline within 0.1 sigma of SciPy's median filter over the equivalent window, after the 4,000-sample warm-up | `make accuracy` | 99% of samples | 99.54% and 99.82% on the design's pass-0 trial series, 97.99% to 100% on passes 1 to 3; 97.59% for the specified algorithm on a 3-sigma sine drift |
@@ -138,5 +138,7 @@ Each line is a missed target, a failing test kept in the suite, or a feature not
   counted as dropped but its slot is not dead-filled.
 - The back end spends 1,181.5 cycles per round of 1,024 samples, because carry loads and
   stores do not overlap the run.
+- The full-load run measures passes 1 to 3 only through their first blocks; a steady state of
+  pass 3 needs about nine native blocks of input, which was not run.
 - Samples of the old configuration in the block where a row-content change lands are not
   searched, as the specification states.
