@@ -95,7 +95,7 @@ quoted as they stand; a missed one is also in the known issues.
 | back-end cycles per round of 1,024 samples | `make test` (`back_rate`) | none | 1,181.5 |
 | proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass |
 | mutants | `make mutants` | 30, at most 2 waived | 30 drawn, 28 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`) |
-| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.6% of lines and 98.9% of branches (96.9% and 95.6% before the exclusions in `dv/coverage/exclusions.txt`); 14 of the test plan's cover points unmet |
+| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.6% of lines and 98.9% of branches (96.9% and 95.6% before the exclusions in `dv/coverage/exclusions.txt`); 15 of the test plan's 83 cover points unmet |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | 966,771 cells, 1,364 macros, 2.90 mm^2; setup misses by 131 ps on the layout estimate (best run +30 ps); no RAM over 4,096 bits in flops |
 | layout unit by unit | `make pnr` | every net routed, no DRC, no negative slack at WC and BC | six blocks routed clean with positive slack and proved equal; `izs_tree2` did not finish placement; see `doc/physical.rst` |
 
@@ -119,11 +119,11 @@ Each line is a missed target, a failing test kept in the suite, or a feature not
   and `izs_ingest`, `izs_tree1`, `izs_scrunch`, `izs_detrend`, `izs_boxcar`, `izs_cand` and
   the whole top have not been laid out.
 - `make coverage` is not run in CI, because its Verilator builds and runs take about 30
-  minutes. It fails on 14 cover points that no test reaches yet: RUN and STOP while
+  minutes. It fails on 15 cover points that no test reaches yet: RUN and STOP while
   STOPPING, COMMIT, STOP and a FRAME_LO read meeting a boundary or a frame start, STOP with
-  a COMMIT pending, a saturated S/N, a shed meeting the last fill, a kill with reads open,
-  carry read, buffer write and carry write errors, a configuration start in the previous
-  block, and a width-1 event at the top level.
+  a COMMIT pending, a saturated S/N, a hard shed of a queued job, a shed meeting the last
+  fill, a kill with reads open, carry read, buffer write and carry write errors at the top
+  level, a configuration start in the previous block, and a width-1 event at the top level.
 - Mutant M16 is waived on an argument from the code, without an equivalence proof.
 - A wide pulse at S/N 10 gives survivors over hundreds of trials, which fill the 32-record cap
   of its job (STORM) and can hide another pulse in the same job (`make accuracy`).
