@@ -421,7 +421,7 @@ the same cycle, and ``FRAME_HI`` returns the captured value, so the pair
      - Counts
    * - 0x040
      - ``CNT_DROPPED``
-     - spectra dropped because the input FIFO was full
+     - spectra dropped because ingest had no room for them
    * - 0x044
      - ``CNT_SHORT``
      - short spectra (TLAST before beat 48)
@@ -693,11 +693,35 @@ A spectrum is 48 beats of 16 channels. The beam number is taken from
   spectrum bad. It is discarded, counted in ``CNT_BAD_BEAM``, and takes
   no part in framing.
 
-The input FIFO holds ``MAX_BEAMS`` whole spectra. A spectrum whose first
-beat finds no free slot is dropped and counted in ``CNT_DROPPED`` only.
-Its beats up to TLAST are discarded, and it keeps its place in the frame
-sequence with a dead-filled slot (a dropped spectrum whose beam proves bad
-is ignored without further count).
+The input FIFO holds ``MAX_BEAMS`` whole spectra, and ingest keeps the
+order of up to 2 x ``MAX_BEAMS`` spectra, stored or not, that wait to be
+processed. A spectrum whose first beat finds no free slot in the FIFO, or
+no room in that order, is dropped. Its beats up to TLAST are discarded.
+Whatever the reason, a dropped spectrum keeps its place in the frame
+sequence with a dead-filled slot, exactly like a missing beam, and is
+counted in ``CNT_DROPPED`` only, so every beam keeps its time base. Its beam
+is checked when it is processed, like any other, and a dropped spectrum
+whose beam proves bad is counted in ``CNT_BAD_BEAM`` instead and takes no
+slot. A spectrum with a beam number at or above ``MAX_BEAMS`` that finds no
+room in the order is counted in ``CNT_BAD_BEAM`` when it arrives.
+
+While the order is full, dropped spectra are kept as one run of slots. A
+run begins at the beam of the first spectrum that finds no room, and every
+spectrum that arrives until the run itself enters the order is dropped
+into it. The run walks up one beam at a time and begins a new frame at
+beam 0 after its top beam. The top beam is ``MAX_BEAMS`` - 1 until the
+run first begins a frame, and from then on it is the beam the run held
+just before. A dropped
+spectrum of beam x extends the run up to x: directly if x lies above the
+run's last beam and not above its top beam, and otherwise through the top
+beam and a new frame. Every slot the run passes is processed as a dropped
+spectrum of that beam. A stream in beam order thus keeps exact counts, and
+a beam skipped inside a run is counted in ``CNT_DROPPED`` (or
+``CNT_BAD_BEAM``) rather than ``CNT_MISSING``. A run holds at most 65,536
+slots. A dropped spectrum that the run cannot take, because its beam lies
+above the top beam or the run is full, is counted in ``CNT_DROPPED`` but
+has no place in the frame sequence, so a frame it would have begun merges
+with the one before (see Frames).
 
 The length checks apply to every spectrum received while RUNNING, so a
 short or long spectrum is counted in ``CNT_SHORT`` or ``CNT_LONG`` even
