@@ -163,6 +163,19 @@ module izs_ingest_spec #(
   assign mask_rd_beam = beam_reg;
   assign mask_rd_addr = beat;
 
+  // BREAK FLAGS OF THE BEAT
+  reg [LANES-1:0] beat_break;
+  integer break_beat;
+
+  always @(*) begin
+    beat_break = {LANES{1'b0}};
+    for (break_beat = 0; break_beat < `IZS_SPEC_BEATS; break_beat = break_beat + 1) begin
+      if (beat == break_beat[5:0]) begin
+        beat_break = break_reg[break_beat*LANES+:LANES];
+      end
+    end
+  end
+
   // TOKEN STAGE
   reg                   t1_valid_reg;
   reg                   t1_b_reg;
@@ -201,7 +214,7 @@ module izs_ingest_spec #(
     t1_bank_reg <= beat[0];
     t1_beat_reg <= beat;
     t1_last_reg <= last_step;
-    t1_break_reg <= break_reg[beat*LANES+:LANES];
+    t1_break_reg <= beat_break;
     cap_b_reg <= t1_b_reg;
     cap_head_reg <= t1_head_reg;
     cap_beat_reg <= t1_beat_reg;

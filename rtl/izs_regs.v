@@ -174,6 +174,7 @@ module izs_regs #(
   reg [31:0] read_value;
   reg access_error;
   reg shadow_write;
+  integer read_counter;
 
   always @(*) begin
     read_value   = 32'h0;
@@ -182,7 +183,11 @@ module izs_regs #(
     if (is_table) begin
       shadow_write = 1'b1;
     end else if (is_cnt) begin
-      read_value = count_reg[cnt_index];
+      for (read_counter = 0; read_counter < `IZS_COUNTERS; read_counter = read_counter + 1) begin
+        if (cnt_index == read_counter[3:0]) begin
+          read_value = count_reg[read_counter];
+        end
+      end
     end else if (!in_regs) begin
       access_error = 1'b1;
     end else begin
