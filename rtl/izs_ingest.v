@@ -74,16 +74,22 @@ module izs_ingest #(
   localparam BUF_DEPTH = MAX_BEAMS * `IZS_SPEC_BEATS / 2;
   localparam BUF_AW = $clog2(BUF_DEPTH);
   localparam DESC_DEPTH = 2 * MAX_BEAMS;
-  localparam DESC_W = 2 + `IZS_BEAM_W + SLOT_W + 6;
+  localparam RUN_W = 16;  // slots of a run less one
+  localparam RUN_HIGH_W = RUN_W - SLOT_W;
+  localparam DESC_W = 2 + `IZS_BEAM_W + SLOT_W + 6 + RUN_HIGH_W;
+  localparam STEP_W = SLOT_W + 1;
   localparam OWED_W = 8;
   localparam [5:0] LAST_BEAT = `IZS_SPEC_BEATS - 1;
   localparam [SLOT_CNT_W-1:0] SLOTS = MAX_BEAMS;
   localparam [7:0] BEAM_LIMIT = MAX_BEAMS;
+  localparam integer TOP_BEAM_INDEX = MAX_BEAMS - 1;
+  localparam [`IZS_BEAM_W-1:0] TOP_BEAM = TOP_BEAM_INDEX[`IZS_BEAM_W-1:0];
 
   // DESCRIPTOR KINDS
   localparam [1:0] KIND_DATA = 2'd0;
   localparam [1:0] KIND_DROP = 2'd1;
   localparam [1:0] KIND_BAD = 2'd2;
+  localparam [1:0] KIND_RUN = 2'd3;
 
   // INPUT STAGE
   reg                    in_valid_reg;
@@ -107,8 +113,18 @@ module izs_ingest #(
   reg  [ SLOT_CNT_W-1:0] used_reg;
   reg                    short_reg;
   reg                    long_reg;
-  reg  [     OWED_W-1:0] owed_reg;
+  reg  [     OWED_W-1:0] owed_drop_reg;
+  reg  [     OWED_W-1:0] owed_bad_reg;
   reg                    dropped_reg;
+  reg                    bad_reg;
+
+  // RUN OF DROPPED SPECTRA
+  reg                    run_valid_reg;
+  reg                    run_wrapped_reg;
+  reg  [`IZS_BEAM_W-1:0] run_first_reg;
+  reg  [`IZS_BEAM_W-1:0] run_last_reg;
+  reg  [`IZS_BEAM_W-1:0] run_top_reg;
+  reg  [      RUN_W-1:0] run_count_reg;
 
   wire                   desc_s_ready;
   wire                   desc_m_valid;
@@ -116,6 +132,7 @@ module izs_ingest #(
   wire [     DESC_W-1:0] desc_m_data;
   wire                   slot_free;
   wire                   frame_dropped;
+  wire                   frame_bad;
 
   wire                   buf_rd_req;
   wire                   buf_rd_bank;
@@ -143,7 +160,7 @@ module izs_ingest #(
   wire first = beat_in && !busy_reg;
   wire [5:0] beat = first ? 6'd0 : beat_reg;
   wire first_live = run_reg && !cfg_stop_req;
-  wire first_lost = !desc_s_ready;
+  wire first_lost = !desc_s_ready || run_valid_reg;
   wire first_bad = in_user_reg >= BEAM_LIMIT;
   wire first_full = used_reg == SLOTS;
   wire [1:0] first_kind = first_bad ? KIND_BAD : first_full ? KIND_DROP : KIND_DATA;
@@ -222,37 +239,103 @@ module izs_ingest #(
     end
   end
 
-  // LOST SPECTRA
-  // A spectrum that finds the descriptor queue full is counted as dropped once the frame side
-  // leaves the event free.
-  wire owed_out = owed_reg != {OWED_W{1'b0}} && !frame_dropped;
+  // RUN OF DROPPED SPECTRA
+  // A spectrum that finds the queue full, or a run still waiting for room, joins the run. The
+  // run walks the slots up to its beam, so the frame side sees every slot in order.
   wire lost_now = first && first_live && first_lost;
+  wire lost_bad = lost_now && first_bad;
+  wire run_take = lost_now && !first_bad;
+  wire [`IZS_BEAM_W-1:0] lost_beam = in_user_reg[`IZS_BEAM_W-1:0];
+  wire run_up = lost_beam > run_last_reg;
+  wire run_beyond = run_up && lost_beam > run_top_reg;
+  wire [`IZS_BEAM_W-1:0] run_new_top = run_wrapped_reg ? run_top_reg : run_last_reg;
+  wire [STEP_W-1:0] up_step = {1'b0, lost_beam - run_last_reg};
+  wire [STEP_W-1:0] wrap_step = {1'b0, run_new_top - run_last_reg} + {1'b0, lost_beam} + 1'b1;
+  wire [STEP_W-1:0] run_step = run_up ? up_step : wrap_step;
+  wire [RUN_W:0] run_sum = {1'b0, run_count_reg} + {{(RUN_W - STEP_W + 1) {1'b0}}, run_step};
+  wire run_fits = !run_beyond && !run_sum[RUN_W];
 
+  wire run_flush = run_valid_reg && desc_s_ready;
+  wire run_begin = run_take && (!run_valid_reg || run_flush);
+  wire run_join = run_take && run_valid_reg && !run_flush && run_fits;
+  wire run_miss = run_take && run_valid_reg && !run_flush && !run_fits;
+
+  // Runs still waiting at STOP are discarded like the queued spectra.
   always @(posedge clk) begin
     if (!rst_n) begin
-      owed_reg <= {OWED_W{1'b0}};
-      dropped_reg <= 1'b0;
+      run_valid_reg   <= 1'b0;
+      run_wrapped_reg <= 1'b0;
+    end else if (cfg_stop_req) begin
+      run_valid_reg <= 1'b0;
+    end else if (run_begin) begin
+      run_valid_reg   <= 1'b1;
+      run_wrapped_reg <= 1'b0;
     end else begin
-      dropped_reg <= frame_dropped || owed_out;
-      if (lost_now && !owed_out && owed_reg != {OWED_W{1'b1}}) begin
-        owed_reg <= owed_reg + 1'b1;
-      end else if (!lost_now && owed_out) begin
-        owed_reg <= owed_reg - 1'b1;
+      if (run_flush) begin
+        run_valid_reg <= 1'b0;
+      end
+      if (run_join && !run_up) begin
+        run_wrapped_reg <= 1'b1;
       end
     end
   end
 
-  assign ev_dropped = dropped_reg;
-  assign ev_short   = short_reg;
-  assign ev_long    = long_reg;
+  always @(posedge clk) begin
+    if (run_begin) begin
+      run_first_reg <= lost_beam;
+      run_last_reg  <= lost_beam;
+      run_top_reg   <= TOP_BEAM;
+      run_count_reg <= {RUN_W{1'b0}};
+    end else if (run_join) begin
+      run_last_reg  <= lost_beam;
+      run_count_reg <= run_sum[RUN_W-1:0];
+      if (!run_up) begin
+        run_top_reg <= run_new_top;
+      end
+    end
+  end
+
+  // LATE COUNTS
+  // A bad spectrum that finds no room, and a dropped one the run cannot take, are counted
+  // once the frame side leaves the event free.
+  wire owed_drop_out = owed_drop_reg != {OWED_W{1'b0}} && !frame_dropped;
+  wire owed_bad_out = owed_bad_reg != {OWED_W{1'b0}} && !frame_bad;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_drop_reg <= {OWED_W{1'b0}};
+      owed_bad_reg <= {OWED_W{1'b0}};
+      dropped_reg <= 1'b0;
+      bad_reg <= 1'b0;
+    end else begin
+      dropped_reg <= frame_dropped || owed_drop_out;
+      bad_reg <= frame_bad || owed_bad_out;
+      if (run_miss && !owed_drop_out && owed_drop_reg != {OWED_W{1'b1}}) begin
+        owed_drop_reg <= owed_drop_reg + 1'b1;
+      end else if (!run_miss && owed_drop_out) begin
+        owed_drop_reg <= owed_drop_reg - 1'b1;
+      end
+      if (lost_bad && !owed_bad_out && owed_bad_reg != {OWED_W{1'b1}}) begin
+        owed_bad_reg <= owed_bad_reg + 1'b1;
+      end else if (!lost_bad && owed_bad_out) begin
+        owed_bad_reg <= owed_bad_reg - 1'b1;
+      end
+    end
+  end
+
+  assign ev_dropped  = dropped_reg;
+  assign ev_bad_beam = bad_reg;
+  assign ev_short    = short_reg;
+  assign ev_long     = long_reg;
 
   // DESCRIPTOR QUEUE
+  // A run descriptor carries its first beam, its top beam in the last-beat field and its slot
+  // count less one in the slot and high fields.
   wire [5:0] last_beat = beat;
-  wire [DESC_W-1:0] desc_s_data = {now_kind, now_beam, now_slot, last_beat};
-  wire [1:0] desc_kind = desc_m_data[DESC_W-1-:2];
-  wire [`IZS_BEAM_W-1:0] desc_beam = desc_m_data[SLOT_W+6+:`IZS_BEAM_W];
-  wire [SLOT_W-1:0] desc_slot = desc_m_data[6+:SLOT_W];
-  wire [5:0] desc_last_beat = desc_m_data[5:0];
+  wire [DESC_W-1:0] spec_desc = {now_kind, now_beam, last_beat, now_slot, {RUN_HIGH_W{1'b0}}};
+  wire [DESC_W-1:0] run_desc = {KIND_RUN, run_first_reg, run_top_reg, run_count_reg};
+  wire desc_s_valid = desc_push || run_flush;
+  wire [DESC_W-1:0] desc_s_data = run_flush ? run_desc : spec_desc;
   // The queue is checked for room at the first beat of a spectrum, so its level is not read.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(DESC_DEPTH+1)-1:0] desc_level;
@@ -264,7 +347,7 @@ module izs_ingest #(
   ) u_desc (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(desc_push),
+      .s_valid(desc_s_valid),
       .s_ready(desc_s_ready),
       .s_data(desc_s_data),
       .m_valid(desc_m_valid),
@@ -272,6 +355,46 @@ module izs_ingest #(
       .m_data(desc_m_data),
       .level(desc_level)
   );
+
+  // RUN REPLAY
+  // The head register hands a run to the frame side as one dropped spectrum per slot.
+  reg                    head_valid_reg;
+  reg  [            1:0] head_kind_reg;
+  reg  [`IZS_BEAM_W-1:0] head_beam_reg;
+  reg  [     SLOT_W-1:0] head_slot_reg;
+  reg  [            5:0] head_last_beat_reg;
+  reg  [      RUN_W-1:0] head_left_reg;
+
+  wire                   desc_ready;
+  wire                   desc_skip;
+  wire                   head_run = head_kind_reg == KIND_RUN;
+  wire [`IZS_BEAM_W-1:0] head_top = head_last_beat_reg;
+  wire                   head_step = desc_ready && !desc_skip && head_run &&
+      head_left_reg != {RUN_W{1'b0}};
+  wire                   head_load = !head_valid_reg || (desc_ready && !head_step);
+
+  assign desc_m_ready = head_load;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg <= 1'b0;
+    end else if (head_load) begin
+      head_valid_reg <= desc_m_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_load) begin
+      {head_kind_reg, head_beam_reg, head_last_beat_reg, head_slot_reg} <=
+          desc_m_data[DESC_W-1:RUN_HIGH_W];
+      head_left_reg <= desc_m_data[RUN_W-1:0];
+    end else if (head_step) begin
+      head_beam_reg <= head_beam_reg == head_top ? {`IZS_BEAM_W{1'b0}} : head_beam_reg + 1'b1;
+      head_left_reg <= head_left_reg - 1'b1;
+    end
+  end
+
+  wire [1:0] desc_kind = head_run ? KIND_DROP : head_kind_reg;
 
   // SPECTRUM BUFFER
   genvar bank;
@@ -317,12 +440,13 @@ module izs_ingest #(
   ) u_frame (
       .clk(clk),
       .rst_n(rst_n),
-      .desc_valid(desc_m_valid),
-      .desc_ready(desc_m_ready),
+      .desc_valid(head_valid_reg),
+      .desc_ready(desc_ready),
+      .desc_skip(desc_skip),
       .desc_kind(desc_kind),
-      .desc_beam(desc_beam),
-      .desc_slot(desc_slot),
-      .desc_last_beat(desc_last_beat),
+      .desc_beam(head_beam_reg),
+      .desc_slot(head_slot_reg),
+      .desc_last_beat(head_last_beat_reg),
       .cfg_beams(cfg_beams),
       .cfg_pass_en(cfg_pass_en),
       .cfg_snr_thr(cfg_snr_thr),
@@ -357,7 +481,7 @@ module izs_ingest #(
       .job_dec_sum(job_dec_sum),
       .spec_idle(spec_idle),
       .ev_missing(ev_missing),
-      .ev_bad_beam(ev_bad_beam),
+      .ev_bad_beam(frame_bad),
       .ev_dropped(frame_dropped),
       .frame_count(ing_frame)
   );

@@ -10,6 +10,7 @@ module izs_ingest_frame #(
     // DESCRIPTORS
     input  wire                         desc_valid,
     output wire                         desc_ready,
+    output wire                         desc_skip,
     input  wire [                  1:0] desc_kind,
     input  wire [      `IZS_BEAM_W-1:0] desc_beam,
     input  wire [$clog2(MAX_BEAMS)-1:0] desc_slot,
@@ -143,6 +144,7 @@ module izs_ingest_frame #(
   reg [`IZS_BEAM_W-1:0] emit_beam;
   reg [`IZS_PASSES-1:0] emit_close;
   reg pop;
+  reg skip;
   reg fill;
   reg start_frame;
   reg take;
@@ -155,6 +157,7 @@ module izs_ingest_frame #(
     emit_beam = next_beam;
     emit_close = {`IZS_PASSES{1'b0}};
     pop = 1'b0;
+    skip = 1'b0;
     fill = 1'b0;
     start_frame = 1'b0;
     take = 1'b0;
@@ -168,6 +171,7 @@ module izs_ingest_frame #(
       end else if (desc_valid) begin
         if (!active_reg || desc_bad) begin
           pop = 1'b1;
+          skip = !active_reg;
           count_bad = active_reg;
           emit = desc_kind == KIND_DATA;
           emit_kind = JOB_DISCARD;
@@ -201,6 +205,7 @@ module izs_ingest_frame #(
   end
 
   assign desc_ready = pop;
+  assign desc_skip = skip;
 
   // FRAME STATE
   always @(posedge clk) begin

@@ -1,4 +1,4 @@
-// Bound checker of izs_ingest: row stream handshake, spectrum shape and close tokens.
+// Bound checker of izs_ingest: row stream handshake, spectrum shape, close tokens and the order.
 
 module izs_ingest_chk #(
     parameter MAX_BEAMS = 64
@@ -24,7 +24,15 @@ module izs_ingest_chk #(
     input logic [10:0] ing_live_count,
     input logic        ing_boundary,
     input logic        cfg_run_req,
-    input logic        cfg_stop_req
+    input logic        cfg_stop_req,
+    input logic        desc_push,
+    input logic        run_flush,
+    input logic        desc_s_valid,
+    input logic        desc_s_ready,
+    input logic        head_valid_reg,
+    input logic        head_run,
+    input logic [ 5:0] head_beam_reg,
+    input logic [ 5:0] head_top
 );
 
   // HANDSHAKE
@@ -102,6 +110,16 @@ module izs_ingest_chk #(
   a_boundary_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) ing_boundary |=> !ing_boundary);
 
+  // DESCRIPTOR ORDER
+  // Nothing enters the order without room, so a spectrum is lost only through the run.
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_s_valid |-> desc_s_ready);
+  a_order_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(desc_push && run_flush));
+  a_run_within_top :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid_reg && head_run |->
+      head_beam_reg <= head_top);
+
 endmodule
 
 bind izs_ingest izs_ingest_chk #(
@@ -128,5 +146,13 @@ bind izs_ingest izs_ingest_chk #(
     .ing_live_count(ing_live_count),
     .ing_boundary(ing_boundary),
     .cfg_run_req(cfg_run_req),
-    .cfg_stop_req(cfg_stop_req)
+    .cfg_stop_req(cfg_stop_req),
+    .desc_push(desc_push),
+    .run_flush(run_flush),
+    .desc_s_valid(desc_s_valid),
+    .desc_s_ready(desc_s_ready),
+    .head_valid_reg(head_valid_reg),
+    .head_run(head_run),
+    .head_beam_reg(head_beam_reg),
+    .head_top(head_top)
 );

@@ -439,6 +439,53 @@ module tb_ingest;
     next_beam = s.user + 1;
   endfunction
 
+  // MODEL OF A RUN OF DROPPED SPECTRA
+  // Once the order is full, a spectrum of beam x extends the run to x, slot by slot, and every
+  // slot the run passes is processed as a dropped spectrum of that beam.
+  int run_last;
+  int run_top;
+  bit run_wrapped;
+  int run_extra_slots;  // slots passed that no spectrum of the run filled
+  int run_no_place;
+
+  function automatic void feed_dropped(int beam);
+    Spectrum d;
+    d = new_spectrum(beam, 48, 1, 0);
+    d.dropped = 1;
+    model_feed(d);
+  endfunction
+
+  function automatic void model_run_start(int beam);
+    run_last = beam;
+    run_top = MAX_BEAMS - 1;
+    run_wrapped = 0;
+  endfunction
+
+  function automatic void model_run_feed(Spectrum s);
+    if (s.user >= MAX_BEAMS) begin
+      n_bad++;
+      return;
+    end
+    if (s.user > run_top) begin
+      n_dropped++;
+      run_no_place++;
+      return;
+    end
+    if (s.user > run_last) begin
+      run_extra_slots += s.user - run_last - 1;
+      for (int b = run_last + 1; b <= s.user; b++) feed_dropped(b);
+    end else begin
+      if (!run_wrapped) begin
+        run_top = run_last;
+        run_wrapped = 1;
+      end
+      run_extra_slots += run_top - run_last + s.user;
+      for (int b = run_last + 1; b <= run_top; b++) feed_dropped(b);
+      for (int b = 0; b <= s.user; b++) feed_dropped(b);
+    end
+    run_last = s.user;
+  endfunction
+
   // APB
   task automatic apb(input bit write, input [15:0] addr, input [31:0] wdata, output [31:0] rdata,
                      output bit err);
@@ -863,6 +910,76 @@ module tb_ingest;
     check_counters();
   endtask
 
+  // Row stream held back until the descriptor order is full. Spectra in beam order fill the
+  // buffer, then the order, then start a run. While the run waits, skipped beams, beams out of
+  // order, beams above the run's top and beams above MAX_BEAMS arrive.
+  task automatic scenario_queue_full();
+    localparam int BEAMS = 8;
+    int sent;
+    int after_run;
+    int beam;
+    make_remap(1, 0, 2);
+    make_masks(BEAMS, 5, -1);
+    set_ctrl(1, 128, 0);
+    set_scalars(BEAMS, 4'b0011, 16'h0800);
+    commit();
+    run();
+    hold_ready = 1;
+
+    // in beam order until a run has wrapped
+    sent = 0;
+    after_run = 0;
+    while (after_run < 2 * BEAMS) begin
+      Spectrum s;
+      s = new_spectrum(sent % BEAMS, 48, 1, $urandom_range(40, 200));
+      s.dropped = sent >= MAX_BEAMS;
+      send(s);
+      while (send_q.size() != 0 || sending) @(negedge clk);
+      @(negedge clk);
+      if (dut.run_valid_reg) after_run++;
+      sent++;
+      if (sent > 6 * MAX_BEAMS) $fatal(1, "no run after %0d spectra", sent);
+    end
+    if (sent - after_run <= 2 * MAX_BEAMS) fail($sformatf("run began after %0d spectra", sent - after_run));
+    model_run_start((sent - 1) % BEAMS);
+    run_top = BEAMS - 1;
+    run_wrapped = 1;
+
+    // irregular arrivals into the run
+    for (int i = 0; i < 80; i++) begin
+      Spectrum s;
+      int kind;
+      kind = $urandom_range(99);
+      if (kind < 55) beam = (run_last + 1) % BEAMS;
+      else if (kind < 70) beam = (run_last + 2 + $urandom_range(1)) % BEAMS;
+      else if (kind < 82) beam = $urandom_range(BEAMS - 1);
+      else if (kind < 90) beam = $urandom_range(BEAMS, MAX_BEAMS - 1);
+      else beam = $urandom_range(MAX_BEAMS, 255);
+      s = new_spectrum(beam, 48, 1, 100);
+      send_q.push_back(s);
+      model_run_feed(s);
+    end
+    while (send_q.size() != 0 || sending) @(negedge clk);
+    repeat (20) @(negedge clk);
+    if (!dut.run_valid_reg) fail("the run entered the order with the row stream held");
+    if (run_extra_slots == 0 || run_no_place == 0) fail("no skipped slot or no spectrum without a place");
+    $display("run began after %0d spectra, %0d skipped slots, %0d without a place, %0d dropped",
+             sent - after_run, run_extra_slots, run_no_place, n_dropped);
+
+    // release, then frames in order again
+    hold_ready = 0;
+    wait_outputs();
+    check_frame_count(frame + 1);
+    check_counters();
+    for (int f = 0; f < 3; f++) begin
+      send_frame(BEAMS, 0);
+      throttle(8);
+    end
+    stop();
+    check_frame_count(frame + 1);
+    check_counters();
+  endtask
+
   // Variant 0 removes a beam and disables pass 1 with new tables and CTRL. Variant 1 adds a
   // beam, enables passes 1 and 2, disables pass 0 and changes one beam's mask only. Variant 2
   // removes three of six beams and disables pass 1, so every beam gets a close token.
@@ -1109,6 +1226,7 @@ module tb_ingest;
       "reset": scenario_reset();
       "merged_frame": scenario_merged_frame();
       "stop_midspectrum": scenario_stop_midspectrum();
+      "queue_full": scenario_queue_full();
       default: $fatal(1, "unknown MODE %s", mode);
     endcase
     if (spectra_out == 0) fail("no spectrum came out");
