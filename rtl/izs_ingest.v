@@ -65,7 +65,10 @@ module izs_ingest #(
     output wire [                   `IZS_SNR_W-1:0] ing_snr_thr,
     output wire [                  `IZS_PASSES-1:0] ing_pass_en,
     output wire [                              3:1] ing_dec_sum,
-    output wire [                  `IZS_LIVE_W-1:0] ing_live_count
+    output wire [                  `IZS_LIVE_W-1:0] ing_live_count,
+
+    // STATUS
+    output wire ing_idle
 );
 
   localparam DATA_W = 128;
@@ -133,6 +136,9 @@ module izs_ingest #(
   wire                   slot_free;
   wire                   frame_dropped;
   wire                   frame_bad;
+  wire                   frame_idle;
+  wire                   spec_empty;
+  wire                   rows_idle;
 
   wire                   buf_rd_req;
   wire                   buf_rd_bank;
@@ -480,6 +486,7 @@ module izs_ingest #(
       .job_pass_en(job_pass_en),
       .job_dec_sum(job_dec_sum),
       .spec_idle(spec_idle),
+      .frame_idle(frame_idle),
       .ev_missing(ev_missing),
       .ev_bad_beam(frame_bad),
       .ev_dropped(frame_dropped),
@@ -531,6 +538,7 @@ module izs_ingest #(
       .job_pass_en(job_pass_en),
       .job_dec_sum(job_dec_sum),
       .spec_idle(spec_idle),
+      .spec_empty(spec_empty),
       .buf_rd_req(buf_rd_req),
       .buf_rd_bank(buf_rd_bank),
       .buf_rd_addr(buf_rd_addr),
@@ -606,7 +614,25 @@ module izs_ingest #(
       .ing_snr_thr(ing_snr_thr),
       .ing_pass_en(ing_pass_en),
       .ing_dec_sum(ing_dec_sum),
-      .ing_live_count(ing_live_count)
+      .ing_live_count(ing_live_count),
+      .rows_idle(rows_idle)
   );
+
+  // IDLE STATUS
+  wire input_quiet = !(in_valid_reg && run_reg) && !(busy_reg && live_reg) &&
+      used_reg == {SLOT_CNT_W{1'b0}};
+  wire queue_quiet = !run_valid_reg && !desc_m_valid && !head_valid_reg &&
+      owed_drop_reg == {OWED_W{1'b0}} && owed_bad_reg == {OWED_W{1'b0}};
+  reg idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_reg <= 1'b0;
+    end else begin
+      idle_reg <= input_quiet && queue_quiet && frame_idle && spec_empty && rows_idle;
+    end
+  end
+
+  assign ing_idle = idle_reg;
 
 endmodule

@@ -52,6 +52,7 @@ module izs_ingest_frame #(
     output wire [      `IZS_PASSES-1:0] job_pass_en,
     output wire [                  3:1] job_dec_sum,
     input  wire                         spec_idle,
+    output wire                         frame_idle,
 
     // EVENTS
     output wire                     ev_missing,
@@ -398,5 +399,10 @@ module izs_ingest_frame #(
   assign ev_bad_beam = bad_reg;
   assign ev_dropped = dropped_reg;
   assign frame_count = count_reg;
+
+  // A STOP still to be taken counts as work, so the idle status never falls between the request
+  // and the tail fill it starts.
+  assign frame_idle = state_reg == ST_FRAME && !stop_reg && !(cfg_stop_req && active_reg) &&
+      !job_valid_reg;
 
 endmodule

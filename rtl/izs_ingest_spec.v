@@ -27,6 +27,7 @@ module izs_ingest_spec #(
     input  wire [      `IZS_PASSES-1:0] job_pass_en,
     input  wire [                  3:1] job_dec_sum,
     output wire                         spec_idle,
+    output wire                         spec_empty,
 
     // SPECTRUM BUFFER
     output wire              buf_rd_req,
@@ -606,6 +607,7 @@ module izs_ingest_spec #(
 
   assign job_ready = state_reg == ST_IDLE;
   assign spec_idle = state_reg == ST_IDLE;
+  assign spec_empty = state_reg == ST_IDLE && credit_reg == {CREDIT_W{1'b0}};
   assign slot_free = free_reg;
 
   // BEAT CREDITS

@@ -32,7 +32,8 @@ module izs_ingest_chk #(
     input logic        head_valid_reg,
     input logic        head_run,
     input logic [ 5:0] head_beam_reg,
-    input logic [ 5:0] head_top
+    input logic [ 5:0] head_top,
+    input logic        ing_idle
 );
 
   // HANDSHAKE
@@ -120,6 +121,10 @@ module izs_ingest_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) head_valid_reg && head_run |->
       head_beam_reg <= head_top);
 
+  // IDLE STATUS
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_idle |-> !ing_valid);
+
 endmodule
 
 bind izs_ingest izs_ingest_chk #(
@@ -154,5 +159,6 @@ bind izs_ingest izs_ingest_chk #(
     .head_valid_reg(head_valid_reg),
     .head_run(head_run),
     .head_beam_reg(head_beam_reg),
-    .head_top(head_top)
+    .head_top(head_top),
+    .ing_idle(ing_idle)
 );

@@ -45,6 +45,7 @@ module tb_ingest;
   wire [3:0] ing_pass_en;
   wire [3:1] ing_dec_sum;
   wire [10:0] ing_live_count;
+  wire ing_idle;
 
   // JOINING WIRES
   wire cfg_running;
@@ -196,7 +197,8 @@ module tb_ingest;
       .ing_snr_thr(ing_snr_thr),
       .ing_pass_en(ing_pass_en),
       .ing_dec_sum(ing_dec_sum),
-      .ing_live_count(ing_live_count)
+      .ing_live_count(ing_live_count),
+      .ing_idle(ing_idle)
   );
 
   // MODEL TYPES
@@ -594,6 +596,7 @@ module tb_ingest;
     ev_stopped = 1'b0;
     rd(`IZS_REG_STATUS, status);
     if (status[0]) fail("still RUNNING after the stop");
+    if (!ing_idle) fail("ingest not idle after the stop");
   endtask
 
   // TABLE PATTERNS
@@ -794,6 +797,35 @@ module tb_ingest;
           end
         end
       end
+    end
+  end
+
+  // IDLE STATUS
+  // Idle must stay low while an expected output is not out yet and the driver has sent all it
+  // holds. The registered status may trail the first beat of a spectrum by a cycle.
+  int idle_early = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && ing_idle && exp_q.size() != 0 && send_q.size() == 0 && !sending) begin
+      idle_early++;
+      if (idle_early == 4) fail($sformatf("idle with %0d outputs pending", exp_q.size()));
+    end else begin
+      idle_early = 0;
+    end
+  end
+
+  // From the cycle after a STOP request until its fills and closes are out, idle stays low.
+  int stop_age = -1;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      stop_age = -1;
+    end else if (cfg_stop_req) begin
+      stop_age = 0;
+    end else if (stop_age >= 0) begin
+      stop_age++;
+      if (ing_idle && exp_q.size() != 0) fail("idle before the STOP fills and closes are out");
+      if (exp_q.size() == 0 && stop_age > 2) stop_age = -1;
     end
   end
 
