@@ -726,14 +726,22 @@ module tb_ingest;
   end
 
   // ROW STREAM MONITOR
+  // With loose set, beats are counted and not compared, for a STOP whose fills depend on how far
+  // processing has come.
   int hold_ready = 0;
+  bit loose = 0;
+  int loose_beats = 0;
+  int loose_closes = 0;
 
   initial begin
     Expect e;
     forever begin
       @(negedge clk);
       ing_ready = hold_ready == 0 && $urandom_range(99) < ready_pct;
-      if (rst_n && ing_valid && ing_ready) begin
+      if (rst_n && ing_valid && ing_ready && loose) begin
+        loose_beats++;
+        if (ing_close) loose_closes++;
+      end else if (rst_n && ing_valid && ing_ready) begin
         if (exp_q.size() == 0) begin
           fail($sformatf(
                "unexpected beat: beam %0d beat %0d close %b", ing_beam, ing_beat, ing_close));
@@ -1003,6 +1011,65 @@ module tb_ingest;
     wait_outputs();
     check_frame_count(frame + 1);
     check_counters();
+    for (int f = 0; f < 3; f++) begin
+      send_frame(BEAMS, 0);
+      throttle(8);
+    end
+    stop();
+    check_frame_count(frame + 1);
+    check_counters();
+
+    // STOP with the order full and a long run queued. Everything queued is discarded without
+    // count, and a run is dropped whole rather than slot by slot.
+    run();
+    hold_ready = 1;
+    for (int i = 0; i < 3 * MAX_BEAMS + 400; i++) send_q.push_back(new_spectrum(i % BEAMS, 48, 1, 90));
+    while (send_q.size() != 0 || sending) @(negedge clk);
+    if (!dut.run_valid_reg) fail("no run before the STOP");
+    loose = 1;
+    hold_ready = 0;
+    while (dut.run_valid_reg) @(negedge clk);
+    hold_ready = 1;
+    loose_beats = 0;
+    loose_closes = 0;
+    wr(`IZS_REG_CMD, `IZS_CMD_STOP);
+    model_running = 0;
+    hold_ready = 0;
+    while (loose_closes < BEAMS) @(negedge clk);
+    begin
+      int wait_cycles;
+      wait_cycles = 0;
+      while (!ing_idle) begin
+        @(negedge clk);
+        if (++wait_cycles > 4 * MAX_BEAMS) begin
+          fail($sformatf("not idle %0d cycles after the STOP closes", wait_cycles));
+          break;
+        end
+      end
+      $display("idle %0d cycles after the STOP closes, %0d beats while stopping", wait_cycles,
+               loose_beats);
+    end
+    repeat (200) @(negedge clk);
+    if (loose_closes != BEAMS) fail($sformatf("%0d closes at the STOP", loose_closes));
+    if (loose_beats > BEAMS * `IZS_ROW_BEATS + BEAMS) fail($sformatf("%0d beats at the STOP", loose_beats));
+    begin
+      bit [31:0] value;
+      rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_DROPPED), value);
+      if (value != n_dropped) fail($sformatf("CNT_DROPPED %0d after the STOP, expected %0d", value, n_dropped));
+    end
+    ev_stopped = 1'b1;
+    @(negedge clk);
+    ev_stopped = 1'b0;
+    loose = 0;
+
+    // The fills of that STOP depend on how far processing had come, so the counters restart.
+    for (int c = 0; c < `IZS_COUNTERS; c++) wr(16'(`IZS_REG_CNT_BASE + 4 * c), 32'h0);
+    n_short = 0;
+    n_long = 0;
+    n_bad = 0;
+    n_missing = 0;
+    n_dropped = 0;
+    run();
     for (int f = 0; f < 3; f++) begin
       send_frame(BEAMS, 0);
       throttle(8);
