@@ -400,8 +400,8 @@ module izs_ingest_frame #(
   assign ev_dropped = dropped_reg;
   assign frame_count = count_reg;
 
-  // A STOP still to be taken counts as work, so the idle status never falls between the request
-  // and the tail fill it starts.
+  // A STOP request counts as work in its own cycle, so the registered idle status stays low
+  // from the next cycle until the tail fill and closes it starts have left.
   assign frame_idle = state_reg == ST_FRAME && !stop_reg && !(cfg_stop_req && active_reg) &&
       !job_valid_reg;
 
