@@ -711,11 +711,10 @@ spectrum that arrives until the run itself enters the order is dropped
 into it. The run walks up one beam at a time and begins a new frame at
 beam 0 after its top beam. The top beam is ``MAX_BEAMS`` - 1 until the
 run first begins a frame, and from then on it is the beam the run held
-just before. A dropped
-spectrum of beam x extends the run up to x: directly if x lies above the
-run's last beam and not above its top beam, and otherwise through the top
-beam and a new frame. Every slot the run passes is processed as a dropped
-spectrum of that beam. A stream in beam order thus keeps exact counts, and
+just before. A dropped spectrum of beam x extends the run up to x,
+directly if x lies above the run's last beam and not above its top beam,
+and otherwise through the top beam and a new frame. Every slot the run
+passes is processed as a dropped spectrum of that beam. A stream in beam order thus keeps exact counts, and
 a beam skipped inside a run is counted in ``CNT_DROPPED`` (or
 ``CNT_BAD_BEAM``) rather than ``CNT_MISSING``. A run holds at most 65,536
 slots. A dropped spectrum that the run cannot take, because its beam lies
