@@ -45,6 +45,7 @@ module tb_ingest;
   wire [3:0] ing_pass_en;
   wire [3:1] ing_dec_sum;
   wire [10:0] ing_live_count;
+  wire ing_idle;
 
   // JOINING WIRES
   wire cfg_running;
@@ -196,7 +197,8 @@ module tb_ingest;
       .ing_snr_thr(ing_snr_thr),
       .ing_pass_en(ing_pass_en),
       .ing_dec_sum(ing_dec_sum),
-      .ing_live_count(ing_live_count)
+      .ing_live_count(ing_live_count),
+      .ing_idle(ing_idle)
   );
 
   // MODEL TYPES
@@ -439,6 +441,53 @@ module tb_ingest;
     next_beam = s.user + 1;
   endfunction
 
+  // MODEL OF A RUN OF DROPPED SPECTRA
+  // Once the order is full, a spectrum of beam x extends the run to x, slot by slot, and every
+  // slot the run passes is processed as a dropped spectrum of that beam.
+  int run_last;
+  int run_top;
+  bit run_wrapped;
+  int run_extra_slots;  // slots passed that no spectrum of the run filled
+  int run_no_place;
+
+  function automatic void feed_dropped(int beam);
+    Spectrum d;
+    d = new_spectrum(beam, 48, 1, 0);
+    d.dropped = 1;
+    model_feed(d);
+  endfunction
+
+  function automatic void model_run_start(int beam);
+    run_last = beam;
+    run_top = MAX_BEAMS - 1;
+    run_wrapped = 0;
+  endfunction
+
+  function automatic void model_run_feed(Spectrum s);
+    if (s.user >= MAX_BEAMS) begin
+      n_bad++;
+      return;
+    end
+    if (s.user > run_top) begin
+      n_dropped++;
+      run_no_place++;
+      return;
+    end
+    if (s.user > run_last) begin
+      run_extra_slots += s.user - run_last - 1;
+      for (int b = run_last + 1; b <= s.user; b++) feed_dropped(b);
+    end else begin
+      if (!run_wrapped) begin
+        run_top = run_last;
+        run_wrapped = 1;
+      end
+      run_extra_slots += run_top - run_last + s.user;
+      for (int b = run_last + 1; b <= run_top; b++) feed_dropped(b);
+      for (int b = 0; b <= s.user; b++) feed_dropped(b);
+    end
+    run_last = s.user;
+  endfunction
+
   // APB
   task automatic apb(input bit write, input [15:0] addr, input [31:0] wdata, output [31:0] rdata,
                      output bit err);
@@ -547,6 +596,7 @@ module tb_ingest;
     ev_stopped = 1'b0;
     rd(`IZS_REG_STATUS, status);
     if (status[0]) fail("still RUNNING after the stop");
+    if (!ing_idle) fail("ingest not idle after the stop");
   endtask
 
   // TABLE PATTERNS
@@ -676,14 +726,22 @@ module tb_ingest;
   end
 
   // ROW STREAM MONITOR
+  // With loose set, beats are counted and not compared, for a STOP whose fills depend on how far
+  // processing has come.
   int hold_ready = 0;
+  bit loose = 0;
+  int loose_beats = 0;
+  int loose_closes = 0;
 
   initial begin
     Expect e;
     forever begin
       @(negedge clk);
       ing_ready = hold_ready == 0 && $urandom_range(99) < ready_pct;
-      if (rst_n && ing_valid && ing_ready) begin
+      if (rst_n && ing_valid && ing_ready && loose) begin
+        loose_beats++;
+        if (ing_close) loose_closes++;
+      end else if (rst_n && ing_valid && ing_ready) begin
         if (exp_q.size() == 0) begin
           fail($sformatf(
                "unexpected beat: beam %0d beat %0d close %b", ing_beam, ing_beat, ing_close));
@@ -747,6 +805,35 @@ module tb_ingest;
           end
         end
       end
+    end
+  end
+
+  // IDLE STATUS
+  // Idle must stay low while an expected output is not out yet and the driver has sent all it
+  // holds. The registered status may trail the first beat of a spectrum by a cycle.
+  int idle_early = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && ing_idle && exp_q.size() != 0 && send_q.size() == 0 && !sending) begin
+      idle_early++;
+      if (idle_early == 4) fail($sformatf("idle with %0d outputs pending", exp_q.size()));
+    end else begin
+      idle_early = 0;
+    end
+  end
+
+  // From the cycle after a STOP request until its fills and closes are out, idle stays low.
+  int stop_age = -1;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      stop_age = -1;
+    end else if (cfg_stop_req) begin
+      stop_age = 0;
+    end else if (stop_age >= 0) begin
+      stop_age++;
+      if (ing_idle && exp_q.size() != 0) fail("idle before the STOP fills and closes are out");
+      if (exp_q.size() == 0 && stop_age > 2) stop_age = -1;
     end
   end
 
@@ -860,6 +947,135 @@ module tb_ingest;
     repeat (200) @(negedge clk);
     hold_ready = 0;
     stop();
+    check_counters();
+  endtask
+
+  // Row stream held back until the descriptor order is full. Spectra in beam order fill the
+  // buffer, then the order, then start a run. While the run waits, skipped beams, beams out of
+  // order, beams above the run's top and beams above MAX_BEAMS arrive.
+  task automatic scenario_queue_full();
+    localparam int BEAMS = 8;
+    int sent;
+    int after_run;
+    int beam;
+    make_remap(1, 0, 2);
+    make_masks(BEAMS, 5, -1);
+    set_ctrl(1, 128, 0);
+    set_scalars(BEAMS, 4'b0011, 16'h0800);
+    commit();
+    run();
+    hold_ready = 1;
+
+    // in beam order until a run has wrapped
+    sent = 0;
+    after_run = 0;
+    while (after_run < 2 * BEAMS) begin
+      Spectrum s;
+      s = new_spectrum(sent % BEAMS, 48, 1, $urandom_range(40, 200));
+      s.dropped = sent >= MAX_BEAMS;
+      send(s);
+      while (send_q.size() != 0 || sending) @(negedge clk);
+      @(negedge clk);
+      if (dut.run_valid_reg) after_run++;
+      sent++;
+      if (sent > 6 * MAX_BEAMS) $fatal(1, "no run after %0d spectra", sent);
+    end
+    if (sent - after_run <= 2 * MAX_BEAMS) fail($sformatf("run began after %0d spectra", sent - after_run));
+    model_run_start((sent - 1) % BEAMS);
+    run_top = BEAMS - 1;
+    run_wrapped = 1;
+
+    // irregular arrivals into the run
+    for (int i = 0; i < 80; i++) begin
+      Spectrum s;
+      int kind;
+      kind = $urandom_range(99);
+      if (kind < 55) beam = (run_last + 1) % BEAMS;
+      else if (kind < 70) beam = (run_last + 2 + $urandom_range(1)) % BEAMS;
+      else if (kind < 82) beam = $urandom_range(BEAMS - 1);
+      else if (kind < 90) beam = $urandom_range(BEAMS, MAX_BEAMS - 1);
+      else beam = $urandom_range(MAX_BEAMS, 255);
+      s = new_spectrum(beam, 48, 1, 100);
+      send_q.push_back(s);
+      model_run_feed(s);
+    end
+    while (send_q.size() != 0 || sending) @(negedge clk);
+    repeat (20) @(negedge clk);
+    if (!dut.run_valid_reg) fail("the run entered the order with the row stream held");
+    if (run_extra_slots == 0 || run_no_place == 0) fail("no skipped slot or no spectrum without a place");
+    $display("run began after %0d spectra, %0d skipped slots, %0d without a place, %0d dropped",
+             sent - after_run, run_extra_slots, run_no_place, n_dropped);
+
+    // release, then frames in order again
+    hold_ready = 0;
+    wait_outputs();
+    check_frame_count(frame + 1);
+    check_counters();
+    for (int f = 0; f < 3; f++) begin
+      send_frame(BEAMS, 0);
+      throttle(8);
+    end
+    stop();
+    check_frame_count(frame + 1);
+    check_counters();
+
+    // STOP with the order full and a long run queued. Everything queued is discarded without
+    // count, and a run is dropped whole rather than slot by slot.
+    run();
+    hold_ready = 1;
+    for (int i = 0; i < 3 * MAX_BEAMS + 400; i++) send_q.push_back(new_spectrum(i % BEAMS, 48, 1, 90));
+    while (send_q.size() != 0 || sending) @(negedge clk);
+    if (!dut.run_valid_reg) fail("no run before the STOP");
+    loose = 1;
+    hold_ready = 0;
+    while (dut.run_valid_reg) @(negedge clk);
+    hold_ready = 1;
+    loose_beats = 0;
+    loose_closes = 0;
+    wr(`IZS_REG_CMD, `IZS_CMD_STOP);
+    model_running = 0;
+    hold_ready = 0;
+    while (loose_closes < BEAMS) @(negedge clk);
+    begin
+      int wait_cycles;
+      wait_cycles = 0;
+      while (!ing_idle) begin
+        @(negedge clk);
+        if (++wait_cycles > 4 * MAX_BEAMS) begin
+          fail($sformatf("not idle %0d cycles after the STOP closes", wait_cycles));
+          break;
+        end
+      end
+      $display("idle %0d cycles after the STOP closes, %0d beats while stopping", wait_cycles,
+               loose_beats);
+    end
+    repeat (200) @(negedge clk);
+    if (loose_closes != BEAMS) fail($sformatf("%0d closes at the STOP", loose_closes));
+    if (loose_beats > BEAMS * `IZS_ROW_BEATS + BEAMS) fail($sformatf("%0d beats at the STOP", loose_beats));
+    begin
+      bit [31:0] value;
+      rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_DROPPED), value);
+      if (value != n_dropped) fail($sformatf("CNT_DROPPED %0d after the STOP, expected %0d", value, n_dropped));
+    end
+    ev_stopped = 1'b1;
+    @(negedge clk);
+    ev_stopped = 1'b0;
+    loose = 0;
+
+    // The fills of that STOP depend on how far processing had come, so the counters restart.
+    for (int c = 0; c < `IZS_COUNTERS; c++) wr(16'(`IZS_REG_CNT_BASE + 4 * c), 32'h0);
+    n_short = 0;
+    n_long = 0;
+    n_bad = 0;
+    n_missing = 0;
+    n_dropped = 0;
+    run();
+    for (int f = 0; f < 3; f++) begin
+      send_frame(BEAMS, 0);
+      throttle(8);
+    end
+    stop();
+    check_frame_count(frame + 1);
     check_counters();
   endtask
 
@@ -1109,6 +1325,7 @@ module tb_ingest;
       "reset": scenario_reset();
       "merged_frame": scenario_merged_frame();
       "stop_midspectrum": scenario_stop_midspectrum();
+      "queue_full": scenario_queue_full();
       default: $fatal(1, "unknown MODE %s", mode);
     endcase
     if (spectra_out == 0) fail("no spectrum came out");
