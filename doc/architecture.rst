@@ -174,6 +174,28 @@ position. Positions outside the valid range are written as zeros without a
 read. The 32 carry records of a tile are fetched ahead of it and passed to
 the back end in trial order.
 
+sched tells the four buffers of a ring apart by the slot m mod 4 and keeps
+bits 3:2 of the block index with every buffer the writer opens and with
+every job slot. A DONE whose block does not match the last open of its
+buffer means that the writer has already opened block m + 4 there, and
+the block is shed instead of released. The writer's descriptor, done and
+event queues hold fewer than 16 closed blocks whose DONE sched has not
+taken, so the last open of a buffer can never be 16 blocks ahead of the
+DONE it is matched against, and the scheduler checker asserts it. No
+order between the writer's DONE of block m and its OPEN of block m + 4
+is assumed.
+
+A hard shed of a running job reaches rdma in the cycle after sched takes
+the writer's open event, as a mask of killed tags that bypasses the tile
+command queue. rdma issues no further read for a killed tag, replaces the
+beats of its reads still outstanding by zeros and fills the rest of its
+tiles with zeros. The tile command on offer at that moment may still be
+accepted, and is filled with zeros. The back end hears of the kill later,
+with the final tile count, once no command of the job is on offer. A
+killed tag stays killed in rdma until its next job's first command after
+that notice, and by then every tile of the killed job has left rdma,
+because the back end ends a killed job only after its last tile.
+
 tree2 holds two tile buffers. Each buffer is 32 row banks, and each row
 bank is four single-port sub-banks of 512 x 20 bits interleaved by sample
 index mod 4. Compute alternates a read cycle and a write cycle. A read
@@ -192,6 +214,54 @@ and refills. The fill writes the overlap half first, since that half holds
 no output, and the upper half frees only as the last drain round passes.
 A tile's turnaround is therefore about 5,400 to 5,800 cycles against 5,120
 of compute, which the budget below includes.
+
+STOP drain
+----------
+
+The drain ends on emptiness. Every unit from ingest to cand reports a
+registered level that is high when it holds nothing, and sched ends
+STOPPING when all of them, together with its own registered idle, are
+high in the same cycle. STATUS.DRAINED is that same AND.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Level
+     - High when the unit holds
+   * - ``ing_idle``
+     - no spectrum, descriptor, row beat, close or dead fill, and no STOP
+       request is being taken in
+   * - ``scr_idle``
+     - no spectrum in its sequencer or pipeline and no beat in its output
+       queue (unpaired decimation samples do not count)
+   * - ``t1_idle``
+     - no spectrum tree, close token or output beat
+   * - ``wd_idle``
+     - no beat, close, flush, block descriptor, event, burst, carry write
+       or write response outstanding
+   * - ``rd_idle``
+     - no tile command, read, fill beat or carry record
+   * - ``t2_idle``
+     - no tile in either buffer and no fill beat
+   * - ``dt_idle``
+     - no job descriptor, round, carry record or carry write
+   * - ``bx_idle``
+     - no job descriptor, round, event or carry write
+   * - ``cd_idle``
+     - no job, record, summary or SHED summary waiting or being sent
+   * - sched
+     - no queued or running job, open block, shed notice or kill
+
+Every level shows its unit's state of the cycle before. An item handed
+from one unit to the next is held by the sender in the cycle of the
+transfer and by the receiver in the cycle after, so in the registered
+view it is never missing from both. A notice sched sends as a pulse
+(shed, kill, job end) is held in sched in the cycle it leaves, and
+sched's own idle is registered for that reason. ingest reports busy in
+the cycle after a STOP request, before its close work shows in its own
+state. Open groups in wdma's packing buffer are not counted, because the
+STOP closes flush them and the closes are counted on their way there.
 
 detrend, boxcar and cand run one trial per lane at one sample per cycle.
 Their per-trial state lives in the carry records, so a lane switches trial
@@ -273,7 +343,15 @@ low. Widths come from ``rtl/izs_defs.vh``.
    * - ``sh_*``, ``kill_*``
      - sched, cand
      - pulse
-     - job shed, running job killed
+     - job shed, running job killed with its final tile count
+   * - ``hk_mask``
+     - sched, rdma
+     - level
+     - tags killed by a hard shed in the cycle before
+   * - ``*_idle``
+     - every unit, sched
+     - level
+     - the unit held nothing in the cycle before (see STOP drain)
    * - ``f_*``, ``td_*``
      - rdma, tree2
      - pulse
@@ -344,7 +422,8 @@ Latency
    Jobs complete within about 0.6 native block periods of release at full
    load, against the target of 1.5 periods from the block's last spectrum.
    The STOP drain releases up to 256 jobs at once (5,120 tiles, about 0.9
-   block periods).
+   block periods) and ends as soon as the last of them has left, with no
+   waiting time of its own.
 
 RAM inventory
 -------------

@@ -403,8 +403,11 @@ STATUS bits:
 * TABLE_BUSY is set while the reset clear or a table refill runs.
 * STOPPING is set from STOP until the drain ends. RUNNING stays set
   meanwhile.
-* DRAINED is set when no job is queued or running and no record or shed
-  summary waits to be sent.
+* DRAINED is set when the block holds no work: no spectrum, row, open or
+  unreleased block, queued or running job, record, summary or SHED
+  summary is held anywhere from the input FIFO to the candidate port, and
+  no memory burst, write response or read is outstanding. It shows that
+  state two cycles late.
 
 The frame count is the number of frames ingest has begun since the last
 RUN, in ingest's processing order (see Frames). RUN sets it to zero, and it
@@ -576,11 +579,14 @@ STOP
    it, then closes every open block of every beam and pass without waiting
    for a boundary. Unpaired decimation samples are discarded. The jobs of
    the closed blocks run to completion (nothing is shed while STOPPING),
-   and their records leave. Then RUNNING and STOPPING clear and
-   ``STOPPED`` is raised. If no frame was begun since RUN, nothing is
-   closed. With the output ready and the memory latency at most 400
+   and their records leave. The drain ends on emptiness alone, never on a
+   timer. Once ``STATUS.DRAINED`` is set while STOPPING, RUNNING and
+   STOPPING clear and ``STOPPED`` is raised within two cycles. If no
+   frame was begun since RUN, nothing is closed. With the output ready and the memory latency at most 400
    cycles, STOPPING lasts at most 1.5 native block periods (48.3 M
-   cycles).
+   cycles). While the sink holds the output, DRAINED stays low and
+   STOPPING stays set until the last record and summary, SHED summaries
+   included, have been accepted.
 
 Spectra that arrive while not RUNNING or while STOPPING are accepted and
 discarded without counting. Spectra still queued in the input FIFO when
@@ -628,12 +634,32 @@ Where requests meet
        ``COMMIT_DONE`` then.
    * - RUN and STOP misuse
      - See Access errors. RUN right after STOPPED is accepted.
+   * - STOP and a held output
+     - STOPPING lasts as long as the sink holds a record, summary or SHED
+       summary. DRAINED rises only after the last of them is accepted,
+       and STOPPED follows within two cycles.
+   * - STOP and a SHED summary still owed
+     - The SHED summary is sent before the drain ends, and DRAINED stays
+       low until it has been accepted.
    * - Soft or hard shed and a job's last tile fill
      - Order is free. The job is either searched in full or shed in full.
    * - Block buffer write and a read of a shed job
      - Order is free. After a hard shed the writer may write a buffer
        while reads of the shed job to it are outstanding. Their data is
        not used.
+   * - Hard shed and a tile of the job half fetched
+     - The shed takes effect in the fetcher before it accepts any further
+       tile command of the job, at most two cycles after the writer's
+       open event is taken. From then on no read of the job is issued,
+       beats of its reads still outstanding are replaced by zeros, and
+       the rest of its tiles fill with zeros. No data of a shed job read
+       after that point reaches a record, a carry record or another
+       job's tile. The tile command on offer at the shed is still
+       accepted, because a command is never withdrawn.
+   * - Writer opens block m + 4 before the last write response of block m
+     - Block m is shed when its last write response returns, because
+       its buffer now belongs to block m + 4. No order between the two
+       events is assumed.
    * - Carry record write and the next read of the same record
      - The read is issued only after the write's response.
    * - SHED summary and job record groups
@@ -1062,7 +1088,9 @@ Hard shed
    When the writer opens block m of (b, p), the jobs still holding ring
    slot m mod 4 (jobs m - 4 and m - 3, until their last tile has been
    read in) are shed. A queued job is dropped. A running job gets no
-   further tiles and sends no records.
+   further tiles and sends no records. Block m - 4 or m - 3, if it is
+   not yet released at that point, is shed when its last write response
+   returns, because its own buffer or its overlap buffer is gone.
 
 A job is shed only before its last tile is read, and records leave only
 after the search completes, so a shed job has never sent a record. Each
