@@ -266,24 +266,28 @@ module izs_cand #(
   wire scan_done = scan_next_lane && sv_lane_reg == 3'd7;
 
   // Candidate and its neighbour lists, taken from the banks
+  // Neighbour lane sv_lane - 2 .. sv_lane + 2 as a 5-bit sum, whose bit 4 marks the round
+  // before (below lane 0) and bit 3 the round after (above lane 7).
   reg [BANK_W*4-1:0] near_bank;
   reg [5*4-1:0] near_count;
+  reg [4:0] near_sum;
+  reg [2:0] near_lane;
   integer d;
-  integer n;
 
   always @(*) begin
     for (d = 0; d < 4; d = d + 1) begin
-      n = {29'd0, sv_lane_reg};
-      n = n + (d < 2 ? d - 2 : d - 1);
-      if (n < 0) begin
-        near_bank[d*BANK_W+:BANK_W] = r2_bank[(n+LANES)*BANK_W+:BANK_W];
-        near_count[d*5+:5] = r2_count[(n+LANES)*5+:5];
-      end else if (n >= LANES) begin
-        near_bank[d*BANK_W+:BANK_W] = r0_bank[(n-LANES)*BANK_W+:BANK_W];
-        near_count[d*5+:5] = r0_count[(n-LANES)*5+:5];
+      near_sum  = {2'b00, sv_lane_reg} + (d == 0 ? 5'b11110 : d == 1 ? 5'b11111 :
+                                          d == 2 ? 5'b00001 : 5'b00010);
+      near_lane = near_sum[2:0];
+      if (near_sum[4]) begin
+        near_bank[d*BANK_W+:BANK_W] = r2_bank[near_lane*BANK_W+:BANK_W];
+        near_count[d*5+:5] = r2_count[near_lane*5+:5];
+      end else if (near_sum[3]) begin
+        near_bank[d*BANK_W+:BANK_W] = r0_bank[near_lane*BANK_W+:BANK_W];
+        near_count[d*5+:5] = r0_count[near_lane*5+:5];
       end else begin
-        near_bank[d*BANK_W+:BANK_W] = r1_bank[n*BANK_W+:BANK_W];
-        near_count[d*5+:5] = r1_count[n*5+:5];
+        near_bank[d*BANK_W+:BANK_W] = r1_bank[near_lane*BANK_W+:BANK_W];
+        near_count[d*5+:5] = r1_count[near_lane*5+:5];
       end
     end
   end

@@ -128,7 +128,9 @@ module izs_cand_lane #(
   wire [3:0] t_width = st_width_reg[D];
   wire [SNR_W-1:0] t_snr = st_snr_reg[D];
   wire t_end = t_pos == LAST_POS;
-  wire [KEY_W-1:0] past_key = prev_max_reg[t_width*KEY_W+:KEY_W];
+  // Width codes above 8 never carry an event, and read a zero key here.
+  wire [16*KEY_W-1:0] prev_max_wide = {{((16 - LEVELS) * KEY_W) {1'b0}}, prev_max_reg};
+  wire [KEY_W-1:0] past_key = prev_max_wide[t_width*KEY_W+:KEY_W];
   wire t_alive = t_event && (t_pos == {POS_W{1'b0}} || past_key < {1'b1, t_snr});
 
   reg [WIDTHS-1:0] killed;
@@ -216,11 +218,24 @@ module izs_cand_lane #(
   reg [PEAKS-1:0] beaten;
   reg overflow_reg;
 
-  wire [ENTRY_W-1:0] new_entry = {
-    conf_pos_reg[drain_width], drain_width, conf_snr_reg[drain_width], conf_edge_reg[drain_width]
-  };
-  wire [SNR_W-1:0] new_snr = conf_snr_reg[drain_width];
-  wire [POS_W-1:0] new_pos = conf_pos_reg[drain_width];
+  reg [SNR_W-1:0] new_snr;
+  reg [POS_W-1:0] new_pos;
+  reg new_edge;
+
+  always @(*) begin
+    new_snr  = {SNR_W{1'b0}};
+    new_pos  = {POS_W{1'b0}};
+    new_edge = 1'b0;
+    for (j = 0; j < WIDTHS; j = j + 1) begin
+      if (drain_bit[j]) begin
+        new_snr  = conf_snr_reg[j];
+        new_pos  = conf_pos_reg[j];
+        new_edge = conf_edge_reg[j];
+      end
+    end
+  end
+
+  wire [ENTRY_W-1:0] new_entry = {new_pos, drain_width, new_snr, new_edge};
 
   always @(*) begin
     for (j = 0; j < PEAKS; j = j + 1) begin
