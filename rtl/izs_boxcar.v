@@ -86,7 +86,10 @@ module izs_boxcar #(
     output wire                             bx_cold,
     output wire [           `IZS_LANES-1:0] bx_event,
     output wire [         `IZS_LANES*4-1:0] bx_width,
-    output wire [`IZS_LANES*`IZS_SNR_W-1:0] bx_snr
+    output wire [`IZS_LANES*`IZS_SNR_W-1:0] bx_snr,
+
+    // STATUS
+    output wire bx_idle
 );
 
   // WIDTHS
@@ -521,5 +524,21 @@ module izs_boxcar #(
       state_reg <= state_next;
     end
   end
+
+  // STATUS
+  reg bx_idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bx_idle_reg <= 1'b1;
+    end else begin
+      bx_idle_reg <= state_reg == ST_LOAD && load_count_reg == 5'd0 && !in_live_reg &&
+          ctl_live_reg == {LANE_LATENCY{1'b0}} && !ser_valid_reg &&
+          dctl_valid_reg == {DIV_LATENCY{1'b0}} && pending_reg == {(LEVEL_W + 1) {1'b0}} &&
+          !out_valid;
+    end
+  end
+
+  assign bx_idle = bx_idle_reg;
 
 endmodule

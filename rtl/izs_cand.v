@@ -55,7 +55,10 @@ module izs_cand #(
     // COUNTER EVENTS
     output wire ev_cand,
     output wire ev_storm,
-    output wire ev_job_done
+    output wire ev_job_done,
+
+    // STATUS
+    output wire cd_idle
 );
 
   // WIDTHS
@@ -96,7 +99,7 @@ module izs_cand #(
       .level(jq_level)
   );
 
-  wire unused_jq = ^{jq_level, jq_valid};
+  wire unused_jq = ^{jq_level};
 
   wire [TAG_W-1:0] jq_tag = jq_data[JD_W-1-:TAG_W];
   wire [`IZS_BEAM_W-1:0] jq_beam = jq_data[JD_W-TAG_W-1-:`IZS_BEAM_W];
@@ -532,6 +535,7 @@ module izs_cand #(
 
   // RECORDS AND SUMMARIES
   wire [4:0] list_index;
+  wire out_idle;
   wire [5:0] hand_count = job_any_live_reg ? top_count_reg : 6'd0;
   wire hand_storm = job_any_live_reg && job_storm_reg;
 
@@ -568,7 +572,22 @@ module izs_cand #(
       .m_axis_cand_tlast(m_axis_cand_tlast),
       .ev_cand(ev_cand),
       .ev_storm(ev_storm),
-      .ev_job_done(ev_job_done)
+      .ev_job_done(ev_job_done),
+      .out_idle(out_idle)
   );
+
+  // STATUS
+  reg cd_idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cd_idle_reg <= 1'b1;
+    end else begin
+      cd_idle_reg <= out_idle && !job_active_reg && !jq_valid && ctl_valid_reg == {LEVELS{1'b0}} &&
+          conf_empty && sv_idle && !round_end_reg && !ca_valid_reg;
+    end
+  end
+
+  assign cd_idle = cd_idle_reg;
 
 endmodule

@@ -48,7 +48,10 @@ module izs_cand_out #(
     // COUNTER EVENTS
     output wire ev_cand,
     output wire ev_storm,
-    output wire ev_job_done
+    output wire ev_job_done,
+
+    // STATUS
+    output wire out_idle
 );
 
   // WIDTHS
@@ -416,5 +419,8 @@ module izs_cand_out #(
   assign ev_cand = ev_cand_reg;
   assign ev_storm = ev_storm_reg;
   assign ev_job_done = ev_job_done_reg;
+
+  assign out_idle = out_state_reg == OUT_IDLE && !out_owned_reg && !tvalid_reg && !rs_valid_reg &&
+      shed_pending_reg == {SHED_SLOTS{1'b0}} && !jc_valid_reg;
 
 endmodule

@@ -98,7 +98,10 @@ module izs_detrend #(
     output wire [`IZS_AXI_DATA_W-1:0] dt_cw_data,
     output wire                       dt_cw_drop,
 
-    output wire busy_back
+    output wire busy_back,
+
+    // STATUS
+    output wire dt_idle
 );
 
   // WIDTHS
@@ -475,5 +478,19 @@ module izs_detrend #(
       state_reg <= state_next;
     end
   end
+
+  // STATUS
+  reg dt_idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dt_idle_reg <= 1'b1;
+    end else begin
+      dt_idle_reg <= !job_active_reg && state_reg == ST_IDLE && inflight_reg == {INFLIGHT_W{1'b0}} &&
+          !out_valid;
+    end
+  end
+
+  assign dt_idle = dt_idle_reg;
 
 endmodule

@@ -65,7 +65,10 @@ module izs_ingest #(
     output wire [                   `IZS_SNR_W-1:0] ing_snr_thr,
     output wire [                  `IZS_PASSES-1:0] ing_pass_en,
     output wire [                              3:1] ing_dec_sum,
-    output wire [                  `IZS_LIVE_W-1:0] ing_live_count
+    output wire [                  `IZS_LIVE_W-1:0] ing_live_count,
+
+    // STATUS
+    output wire ing_idle
 );
 
   localparam DATA_W = 128;
@@ -311,6 +314,9 @@ module izs_ingest #(
   wire [  `IZS_PASSES-1:0] job_pass_en;
   wire [              3:1] job_dec_sum;
   wire                     spec_idle;
+  wire                     frame_idle;
+  wire                     spec_empty;
+  wire                     rows_idle;
 
   izs_ingest_frame #(
       .MAX_BEAMS(MAX_BEAMS)
@@ -359,7 +365,8 @@ module izs_ingest #(
       .ev_missing(ev_missing),
       .ev_bad_beam(ev_bad_beam),
       .ev_dropped(frame_dropped),
-      .frame_count(ing_frame)
+      .frame_count(ing_frame),
+      .frame_idle(frame_idle)
   );
 
   // SPECTRUM PASSES
@@ -440,7 +447,8 @@ module izs_ingest #(
       .info_snr_thr(info_snr_thr),
       .info_pass_en(info_pass_en),
       .info_dec_sum(info_dec_sum),
-      .info_live_count(info_live_count)
+      .info_live_count(info_live_count),
+      .spec_empty(spec_empty)
   );
 
   // ROW ASSEMBLY
@@ -482,7 +490,25 @@ module izs_ingest #(
       .ing_snr_thr(ing_snr_thr),
       .ing_pass_en(ing_pass_en),
       .ing_dec_sum(ing_dec_sum),
-      .ing_live_count(ing_live_count)
+      .ing_live_count(ing_live_count),
+      .rows_idle(rows_idle)
   );
+
+  // STATUS
+  // A STOP request counts as work in its own cycle, because the frame side shows its closes only
+  // from the next one.
+  reg ing_idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ing_idle_reg <= 1'b1;
+    end else begin
+      ing_idle_reg <= !cfg_stop_req && !buf_we && !(busy_reg && store_reg) &&
+          used_reg == {SLOT_CNT_W{1'b0}} && !desc_m_valid && frame_idle && spec_empty &&
+          rows_idle;
+    end
+  end
+
+  assign ing_idle = ing_idle_reg;
 
 endmodule

@@ -56,7 +56,10 @@ module izs_ingest_frame #(
     output wire                     ev_missing,
     output wire                     ev_bad_beam,
     output wire                     ev_dropped,
-    output wire [`IZS_SAMPLE_W-1:0] frame_count
+    output wire [`IZS_SAMPLE_W-1:0] frame_count,
+
+    // STATUS
+    output wire frame_idle
 );
 
   localparam SLOT_W = $clog2(MAX_BEAMS);
@@ -393,5 +396,8 @@ module izs_ingest_frame #(
   assign ev_bad_beam = bad_reg;
   assign ev_dropped = dropped_reg;
   assign frame_count = count_reg;
+
+  // STATUS
+  assign frame_idle = !stop_reg && state_reg == ST_FRAME && !job_valid_reg;
 
 endmodule

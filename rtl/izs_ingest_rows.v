@@ -47,7 +47,10 @@ module izs_ingest_rows #(
     output wire [                   `IZS_SNR_W-1:0] ing_snr_thr,
     output wire [                  `IZS_PASSES-1:0] ing_pass_en,
     output wire [                              3:1] ing_dec_sum,
-    output wire [                  `IZS_LIVE_W-1:0] ing_live_count
+    output wire [                  `IZS_LIVE_W-1:0] ing_live_count,
+
+    // STATUS
+    output wire rows_idle
 );
 
   localparam LANES = `IZS_CHAN_PER_BEAT;
@@ -395,5 +398,9 @@ module izs_ingest_rows #(
     ing_rows,
     ing_live
   } = out_data;
+
+  // STATUS
+  assign rows_idle = !beat_valid && !head_valid && credit_reg == {CREDIT_W{1'b0}} &&
+      !p1_valid_reg && !p2_valid_reg && !p3_valid_reg;
 
 endmodule

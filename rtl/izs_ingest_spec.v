@@ -68,7 +68,10 @@ module izs_ingest_spec #(
     output wire [   `IZS_SNR_W-1:0] info_snr_thr,
     output wire [  `IZS_PASSES-1:0] info_pass_en,
     output wire [              3:1] info_dec_sum,
-    output wire [  `IZS_LIVE_W-1:0] info_live_count
+    output wire [  `IZS_LIVE_W-1:0] info_live_count,
+
+    // STATUS
+    output wire spec_empty
 );
 
   localparam LANES = `IZS_CHAN_PER_BEAT;
@@ -719,5 +722,8 @@ module izs_ingest_spec #(
   assign info_pass_en = pass_en_reg;
   assign info_dec_sum = dec_sum_reg;
   assign info_live_count = live_count_reg;
+
+  // STATUS
+  assign spec_empty = state_reg == ST_IDLE && drained && !b2_valid_reg && !b3_valid_reg;
 
 endmodule

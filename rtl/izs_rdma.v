@@ -25,8 +25,9 @@ module izs_rdma #(
     input  wire                   tc_cold,
 
     // HARD SHED
-    input wire                  kill_valid,
-    input wire [`IZS_TAG_W-1:0] kill_tag,
+    input wire [(1<<`IZS_TAG_W)-1:0] hk_mask,
+    input wire                       kill_valid,
+    input wire [     `IZS_TAG_W-1:0] kill_tag,
 
     // TILE STATUS TO SCHEDULER
     output wire                  rf_valid,
@@ -78,7 +79,10 @@ module izs_rdma #(
     input  wire                       m_axi_rvalid,
     output wire                       m_axi_rready,
 
-    output wire ev_rd_err
+    output wire ev_rd_err,
+
+    // STATUS
+    output wire rd_idle
 );
 
   localparam ADDR_W = `IZS_ADDR_W;
@@ -187,33 +191,43 @@ module izs_rdma #(
   wire unused_cmd = ^{tc_blk, tile_q_data[0], carry_q_data[2*TPOS_W+5:1]};
 
   // KILLED TAGS
-  // A killed job's queued tiles still fill tree2 and send their carry records, but from zeros
-  // and cold starts, because the writer may already be refilling the buffers they would read.
-  // The scheduler kills a tag only after its last command was accepted and reuses it only after
-  // the job end, so the next command of that tag starts a new job.
+  // A killed job's tiles still fill tree2 and send their carry records, but from zeros and cold
+  // starts, because the writer may already be refilling the buffers they would read. The hard
+  // shed mask arrives before the back end's notice, and a command on offer at that moment may
+  // still be accepted, so a tag stays killed until its first command after the notice. The
+  // scheduler reuses a tag only after the job end, which the back end sends once the last tile
+  // of the killed job has passed, so that command starts a new job.
   reg [TAGS-1:0] killed_reg;
+  reg [TAGS-1:0] notified_reg;  // back end told, the next command of the tag is a new job
   reg [TAGS-1:0] killed_next;
+  reg [TAGS-1:0] notified_next;
 
   always @* begin
-    killed_next = killed_reg;
-    if (tc_valid && tc_ready) begin
-      killed_next[tc_tag] = 1'b0;
+    killed_next   = killed_reg;
+    notified_next = notified_reg;
+    if (tc_valid && tc_ready && notified_reg[tc_tag]) begin
+      killed_next[tc_tag]   = 1'b0;
+      notified_next[tc_tag] = 1'b0;
     end
     if (kill_valid) begin
-      killed_next[kill_tag] = 1'b1;
+      killed_next[kill_tag]   = 1'b1;
+      notified_next[kill_tag] = 1'b1;
     end
+    killed_next = killed_next | hk_mask;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      killed_reg <= {TAGS{1'b0}};
+      killed_reg   <= {TAGS{1'b0}};
+      notified_reg <= {TAGS{1'b0}};
     end else begin
-      killed_reg <= killed_next;
+      killed_reg   <= killed_next;
+      notified_reg <= notified_next;
     end
   end
 
-  wire tile_killed = killed_reg[tile_tag];
-  wire carry_killed = killed_reg[carry_tag];
+  wire tile_killed = killed_reg[tile_tag] || hk_mask[tile_tag];
+  wire carry_killed = killed_reg[carry_tag] || hk_mask[carry_tag];
   wire carry_skip = carry_cold || carry_killed;
 
   // BASE ADDRESSES
@@ -392,7 +406,8 @@ module izs_rdma #(
   wire r_err_burst = id_err_reg[r_id] || r_bad;
   wire r_tile_beat = r_valid && !r_carry;
   wire r_carry_beat = r_valid && r_carry;
-  wire r_zero = id_zmask_reg[r_id][r_beat[3:1]] || r_bad;
+  // Every tile read in flight belongs to the head command, so a kill also blanks its late beats.
+  wire r_zero = id_zmask_reg[r_id][r_beat[3:1]] || r_bad || tile_killed;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -678,5 +693,21 @@ module izs_rdma #(
   assign cr_data  = cr_q_data[DATA_W+1:2];
   assign cr_err   = cr_q_data[1];
   assign cr_cold  = cr_q_data[0];
+
+  // STATUS
+  reg rd_idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_idle_reg <= 1'b1;
+    end else begin
+      rd_idle_reg <= !tile_q_valid && !carry_q_valid && id_free_reg == {IDS{1'b1}} &&
+          !ar_m_valid && !r_valid && !zq_valid && !zero_active_reg && !f_valid_reg &&
+          !fill_end_reg && !f_done_reg && ring_count_reg == {(SLOT_W + 1) {1'b0}} &&
+          !ram_read_reg && !cr_q_valid;
+    end
+  end
+
+  assign rd_idle = rd_idle_reg;
 
 endmodule

@@ -80,7 +80,21 @@ module izs_sched #(
     output wire [ `IZS_BLK_W-1:0] sh_blk,
     output wire                   kill_valid,
     output wire [ `IZS_TAG_W-1:0] kill_tag,
-    output wire [            5:0] kill_tiles
+    output wire [            5:0] kill_tiles,
+
+    // HARD SHED TO THE FETCHER
+    output wire [(1<<`IZS_TAG_W)-1:0] hk_mask,
+
+    // UNIT STATUS
+    input wire ing_idle,
+    input wire scr_idle,
+    input wire t1_idle,
+    input wire wd_idle,
+    input wire rd_idle,
+    input wire t2_idle,
+    input wire dt_idle,
+    input wire bx_idle,
+    input wire cd_idle
 );
 
   localparam BEAM_W = `IZS_BEAM_W;
@@ -100,7 +114,6 @@ module izs_sched #(
   localparam REL_LEVEL_W = $clog2(REL_DEPTH + 1);
   localparam SH_DEPTH = 4;
   localparam OPEN_W = 8;
-  localparam STOP_SETTLE = 12'd4095;
 
   // RELEASE RECORD
   // {beam, pass, blk, vstart, vend, mem_err, partial, cfg_edge, fresh, snr_thr, live, any_live}
@@ -233,14 +246,26 @@ module izs_sched #(
   reg [STREAMS*4-1:0] overlap_lost_reg;
   wire [JS_W-1:0] wb_buffer = {wb_sp, wb_slot};
 
-  assign rel_lost = overlap_lost_reg[wb_buffer];
+  // REOPENED BUFFERS
+  // The writer may also open block m + 4 before the last write response of block m, so every
+  // buffer keeps bits 3:2 of the block last opened in it. A DONE that does not match them is
+  // shed. The writer cannot hold 16 undone blocks of one stream, so two bits are enough.
+  reg [1:0] opened_gen_reg[0:STREAMS*4-1];
+  wire rel_reopened = opened_gen_reg[wb_buffer] != wb_blk[3:2];
+  integer b;
+
+  assign rel_lost = overlap_lost_reg[wb_buffer] || rel_reopened;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       overlap_lost_reg <= {(STREAMS * 4) {1'b0}};
+      for (b = 0; b < STREAMS * 4; b = b + 1) begin
+        opened_gen_reg[b] <= 2'd0;
+      end
     end else if (take_open) begin
       overlap_lost_reg[wb_buffer] <= 1'b0;
       overlap_lost_reg[old_prev_job] <= 1'b1;
+      opened_gen_reg[wb_buffer] <= wb_blk[3:2];
     end
   end
 
@@ -597,6 +622,21 @@ module izs_sched #(
   assign kill_tag   = kill_tag_reg;
   assign kill_tiles = kill_tiles_reg;
 
+  // HARD KILL MASK
+  // The fetcher hears of a hard shed in the next cycle, ahead of the back end's notice, so that
+  // no further read of the job is issued and a command on offer is filled with zeros.
+  reg [TAGS-1:0] hk_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hk_mask_reg <= {TAGS{1'b0}};
+    end else begin
+      hk_mask_reg <= kill_now_mask;
+    end
+  end
+
+  assign hk_mask = hk_mask_reg;
+
   // STREAM HISTORY
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -635,24 +675,26 @@ module izs_sched #(
 
   // OPEN BLOCKS AND STOP
   // Every opened block is counted until its DONE, and every started job holds its tag until its
-  // job end, so together they show that no block, job or record is left. The stop still waits
-  // for a run of idle cycles, because the first sample of a frame begun just before STOP opens
-  // its block only when it reaches the writer, and the close of a stream with no open block
-  // sends no event. The run must outlast the ingest-to-writer latency of one sample.
+  // job end. The units report their own emptiness one cycle late, so the scheduler's own state
+  // is registered as well and all levels describe the same cycle.
   reg [OPEN_W+BW-1:0] open_count_reg;
-  reg [11:0] settle_reg;
+  reg own_idle_reg;
   reg stopped_reg;
-  wire idle = !rel_valid && tag_busy_reg == {TAGS{1'b0}} && !jd_valid_reg && !tc_valid_reg &&
-              open_count_reg == {(OPEN_W + BW) {1'b0}} && !sh_q_valid &&
-              kill_pend_reg == {TAGS{1'b0}} && !kill_valid_reg;
+  wire own_idle = !rel_valid && tag_busy_reg == {TAGS{1'b0}} && !jd_valid_reg &&
+      !tc_valid_reg && open_count_reg == {(OPEN_W + BW) {1'b0}} && !sh_q_valid &&
+      kill_pend_reg == {TAGS{1'b0}} && !kill_valid_reg && hk_mask_reg == {TAGS{1'b0}} &&
+      !open_second_reg;
+  wire all_idle = own_idle_reg && ing_idle && scr_idle && t1_idle && wd_idle && rd_idle &&
+      t2_idle && dt_idle && bx_idle && cd_idle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       open_count_reg <= {(OPEN_W + BW) {1'b0}};
+      own_idle_reg <= 1'b1;
       stopping_reg <= 1'b0;
-      settle_reg <= 12'd0;
       stopped_reg <= 1'b0;
     end else begin
+      own_idle_reg <= own_idle;
       if (take_open) begin
         open_count_reg <= open_count_reg + 1'b1;
       end else if (take_done && open_count_reg != {(OPEN_W + BW) {1'b0}}) begin
@@ -661,21 +703,14 @@ module izs_sched #(
       stopped_reg <= 1'b0;
       if (cfg_stop_req) begin
         stopping_reg <= 1'b1;
-        settle_reg   <= 12'd0;
-      end else if (stopping_reg) begin
-        if (!idle) begin
-          settle_reg <= 12'd0;
-        end else if (settle_reg == STOP_SETTLE) begin
-          stopping_reg <= 1'b0;
-          stopped_reg  <= 1'b1;
-        end else begin
-          settle_reg <= settle_reg + 1'b1;
-        end
+      end else if (stopping_reg && all_idle) begin
+        stopping_reg <= 1'b0;
+        stopped_reg  <= 1'b1;
       end
     end
   end
 
-  assign st_drained  = idle;
+  assign st_drained  = all_idle;
   assign st_stopping = stopping_reg;
   assign ev_stopped  = stopped_reg;
 

@@ -41,7 +41,10 @@ module izs_scrunch #(
     output wire                   scr_close,
     output wire                   scr_close_any,
     output wire [ `IZS_SNR_W-1:0] scr_snr_thr,
-    output wire [`IZS_LIVE_W-1:0] scr_live_count
+    output wire [`IZS_LIVE_W-1:0] scr_live_count,
+
+    // STATUS
+    output wire scr_idle
 );
 
   // SIZES
@@ -587,5 +590,19 @@ module izs_scrunch #(
           scr_start_cfg, scr_close, scr_close_any, scr_snr_thr, scr_live_count} = out_m_data;
 
   wire unused_inputs = &{1'b0, ing_last, ing_beam};
+
+  // STATUS
+  reg scr_idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scr_idle_reg <= 1'b1;
+    end else begin
+      scr_idle_reg <= state_reg == ST_IDLE && pipe_valid_reg == 6'd0 && !replay_push_reg &&
+          out_level == {LEVEL_W{1'b0}};
+    end
+  end
+
+  assign scr_idle = scr_idle_reg;
 
 endmodule

@@ -325,6 +325,16 @@ module izs_top #(
   wire [`IZS_LANES-1:0] bx_event;
   wire [`IZS_LANES*4-1:0] bx_width;
   wire [`IZS_LANES*`IZS_SNR_W-1:0] bx_snr;
+  wire [(1<<`IZS_TAG_W)-1:0] hk_mask;
+  wire ing_idle;
+  wire scr_idle;
+  wire t1_idle;
+  wire wd_idle;
+  wire rd_idle;
+  wire t2_idle;
+  wire dt_idle;
+  wire bx_idle;
+  wire cd_idle;
 
   // Read errors reach the summary through the tile descriptor, and the units follow RUN and
   // STOP by their requests, so these two status outputs have no reader here.
@@ -448,7 +458,8 @@ module izs_top #(
       .ing_snr_thr(ing_snr_thr),
       .ing_pass_en(ing_pass_en),
       .ing_dec_sum(ing_dec_sum),
-      .ing_live_count(ing_live_count)
+      .ing_live_count(ing_live_count),
+      .ing_idle(ing_idle)
   );
 
   izs_scrunch #(
@@ -487,7 +498,8 @@ module izs_top #(
       .scr_close(scr_close),
       .scr_close_any(scr_close_any),
       .scr_snr_thr(scr_snr_thr),
-      .scr_live_count(scr_live_count)
+      .scr_live_count(scr_live_count),
+      .scr_idle(scr_idle)
   );
 
   izs_tree1 #(
@@ -527,7 +539,8 @@ module izs_top #(
       .t1_close_any(t1_close_any),
       .t1_snr_thr(t1_snr_thr),
       .t1_live_count(t1_live_count),
-      .busy_tree1(busy_tree1)
+      .busy_tree1(busy_tree1),
+      .t1_idle(t1_idle)
   );
 
   izs_wdma #(
@@ -595,7 +608,8 @@ module izs_top #(
       .m_axi_bresp(m_axi_bresp),
       .m_axi_bvalid(m_axi_bvalid),
       .m_axi_bready(m_axi_bready),
-      .ev_wr_err(ev_wr_err)
+      .ev_wr_err(ev_wr_err),
+      .wd_idle(wd_idle)
   );
 
   izs_sched #(
@@ -663,7 +677,17 @@ module izs_top #(
       .sh_blk(sh_blk),
       .kill_valid(kill_valid),
       .kill_tag(kill_tag),
-      .kill_tiles(kill_tiles)
+      .kill_tiles(kill_tiles),
+      .hk_mask(hk_mask),
+      .ing_idle(ing_idle),
+      .scr_idle(scr_idle),
+      .t1_idle(t1_idle),
+      .wd_idle(wd_idle),
+      .rd_idle(rd_idle),
+      .t2_idle(t2_idle),
+      .dt_idle(dt_idle),
+      .bx_idle(bx_idle),
+      .cd_idle(cd_idle)
   );
 
   izs_rdma #(
@@ -685,6 +709,7 @@ module izs_top #(
       .tc_vend(tc_vend),
       .tc_last_tile(tc_last_tile),
       .tc_cold(tc_cold),
+      .hk_mask(hk_mask),
       .kill_valid(kill_valid),
       .kill_tag(kill_tag),
       .rf_valid(rf_valid),
@@ -727,7 +752,8 @@ module izs_top #(
       .m_axi_rlast(m_axi_rlast),
       .m_axi_rvalid(m_axi_rvalid),
       .m_axi_rready(m_axi_rready),
-      .ev_rd_err(ev_rd_err)
+      .ev_rd_err(ev_rd_err),
+      .rd_idle(rd_idle)
   );
 
   izs_tree2 #(
@@ -759,7 +785,8 @@ module izs_top #(
       .l2_data(l2_data),
       .l2_rd_err(l2_rd_err),
       .l2_last_tile(l2_last_tile),
-      .busy_tree2(busy_tree2)
+      .busy_tree2(busy_tree2),
+      .t2_idle(t2_idle)
   );
 
   izs_detrend #(
@@ -841,7 +868,8 @@ module izs_top #(
       .dt_cw_beat(dt_cw_beat),
       .dt_cw_data(dt_cw_data),
       .dt_cw_drop(dt_cw_drop),
-      .busy_back(busy_back)
+      .busy_back(busy_back),
+      .dt_idle(dt_idle)
   );
 
   izs_boxcar #(
@@ -915,7 +943,8 @@ module izs_top #(
       .bx_cold(bx_cold),
       .bx_event(bx_event),
       .bx_width(bx_width),
-      .bx_snr(bx_snr)
+      .bx_snr(bx_snr),
+      .bx_idle(bx_idle)
   );
 
   izs_cand #(
@@ -962,7 +991,8 @@ module izs_top #(
       .m_axis_cand_tlast(m_axis_cand_tlast),
       .ev_cand(ev_cand),
       .ev_storm(ev_storm),
-      .ev_job_done(ev_job_done)
+      .ev_job_done(ev_job_done),
+      .cd_idle(cd_idle)
   );
 
 endmodule

@@ -43,7 +43,10 @@ module izs_tree1 #(
     output wire [ `IZS_SNR_W-1:0] t1_snr_thr,
     output wire [`IZS_LIVE_W-1:0] t1_live_count,
 
-    output wire busy_tree1
+    output wire busy_tree1,
+
+    // STATUS
+    output wire t1_idle
 );
 
   // SIZES
@@ -737,5 +740,18 @@ module izs_tree1 #(
   assign busy_tree1 = i_valid_reg;
 
   wire unused_inputs = &{1'b0, scr_last, scr_live, pair_s_ready, pair_level, desc_level};
+
+  // STATUS
+  reg t1_idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t1_idle_reg <= 1'b1;
+    end else begin
+      t1_idle_reg <= !desc_m_valid && !t1_valid;
+    end
+  end
+
+  assign t1_idle = t1_idle_reg;
 
 endmodule

@@ -30,7 +30,10 @@ module izs_tree2 #(
     output wire [`IZS_LANES*`IZS_L2_W-1:0] l2_data,
     output wire                            l2_rd_err,
     output wire                            l2_last_tile,
-    output wire                            busy_tree2
+    output wire                            busy_tree2,
+
+    // STATUS
+    output wire t2_idle
 );
 
   localparam SAMPLE_W = `IZS_L2_W;
@@ -248,5 +251,19 @@ module izs_tree2 #(
       .l2_rd_err    (l2_rd_err),
       .l2_last_tile (l2_last_tile)
   );
+
+  // STATUS
+  reg t2_idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t2_idle_reg <= 1'b1;
+    end else begin
+      t2_idle_reg <= state_reg[0] == BUF_EMPTY && state_reg[1] == BUF_EMPTY && !fill_valid_reg &&
+          drain_idle && !l2_valid;
+    end
+  end
+
+  assign t2_idle = t2_idle_reg;
 
 endmodule

@@ -78,7 +78,10 @@ module izs_wdma #(
     input  wire                     m_axi_bvalid,
     output wire                     m_axi_bready,
 
-    output wire ev_wr_err
+    output wire ev_wr_err,
+
+    // STATUS
+    output wire wd_idle
 );
 
   localparam DATA_W = `IZS_AXI_DATA_W;
@@ -719,5 +722,31 @@ module izs_wdma #(
   assign wb_any_live = wb_word[POS_W+1];
   assign wb_end_pos = wb_word[POS_W:1];
   assign wb_wr_err = wb_word[0];
+
+  // STATUS
+  // Bursts between their address handshake and their write response are counted here.
+  reg [5:0] bursts_open_reg;
+  reg wd_idle_reg;
+  wire aw_take = m_axi_awvalid && m_axi_awready;
+  wire b_take = m_axi_bvalid && m_axi_bready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bursts_open_reg <= 6'd0;
+      wd_idle_reg <= 1'b1;
+    end else begin
+      if (aw_take && !b_take) begin
+        bursts_open_reg <= bursts_open_reg + 6'd1;
+      end else if (b_take && !aw_take) begin
+        bursts_open_reg <= bursts_open_reg - 6'd1;
+      end
+      wd_idle_reg <= !in_valid && !sev_valid && ctl_state_reg == CTL_IDLE && !desc_cur_pend_reg &&
+          !cmd_valid && desc_level == 4'd0 && !open_valid && !done_valid && !wb_m_valid &&
+          busy_reg == {STREAMS{1'b0}} && !m_axi_awvalid && !m_axi_wvalid &&
+          bursts_open_reg == 6'd0 && !aw_take;
+    end
+  end
+
+  assign wd_idle = wd_idle_reg;
 
 endmodule

@@ -16,7 +16,12 @@ module izs_cand_chk (
     input logic [`IZS_LANES-1:0] lane_conf_empty,
     input logic step,
     input logic hand_over,
-    input logic job_active
+    input logic job_active,
+
+    input logic kill_valid,
+    input logic [`IZS_TAG_W-1:0] kill_tag,
+    input logic [`IZS_TAG_W-1:0] jc_tag,
+    input logic [`IZS_TAG_W-1:0] out_tag
 );
 
   wire handshake = tvalid && tready;
@@ -98,6 +103,27 @@ module izs_cand_chk (
   assert property (@(posedge clk) disable iff (!rst_n) step |-> &lane_conf_empty)
   else $error("%m: lanes stepped with confirmed peaks pending");
 
+  // KILLED JOBS
+  // A kill names a tag until that job's end, so no record or job summary of the tag leaves
+  // meanwhile.
+  logic [(1<<`IZS_TAG_W)-1:0] killed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      killed <= '0;
+    end else begin
+      logic [(1<<`IZS_TAG_W)-1:0] next_killed;
+      next_killed = killed;
+      if (jc_valid) next_killed[jc_tag] = 1'b0;
+      if (kill_valid) next_killed[kill_tag] = 1'b1;
+      killed <= next_killed;
+    end
+  end
+
+  assert_killed_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !shed |-> !killed[out_tag])
+  else $error("%m: record of killed tag %0d on the output", out_tag);
+
   cover_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tready);
   cover_job_done :
@@ -120,5 +146,61 @@ bind izs_cand izs_cand_chk u_izs_cand_chk (
     .lane_conf_empty(lane_conf_empty),
     .step(step),
     .hand_over(hand_over),
-    .job_active(job_active_reg)
+    .job_active(job_active_reg),
+    .kill_valid(kill_valid),
+    .kill_tag(kill_tag),
+    .jc_tag(jc_tag),
+    .out_tag(u_out.out_tag_reg)
+);
+
+// A round of a killed job whose store starts after the kill reached detrend is marked, so that
+// boxcar drops its carry write.
+module izs_kill_store_chk (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  kill_valid,
+    input logic [`IZS_TAG_W-1:0] kill_tag,
+    input logic                  job_active,
+    input logic [`IZS_TAG_W-1:0] job_tag,
+    input logic                  draining,
+    input logic                  dt_cw_valid,
+    input logic                  dt_cw_drop
+);
+
+  logic [(1<<`IZS_TAG_W)-1:0] killed;
+  logic job_active_prev;
+  logic store_killed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      killed <= '0;
+      job_active_prev <= 1'b0;
+      store_killed <= 1'b0;
+    end else begin
+      logic [(1<<`IZS_TAG_W)-1:0] next_killed;
+      next_killed = killed;
+      if (job_active_prev && !job_active) next_killed[job_tag] = 1'b0;
+      if (kill_valid) next_killed[kill_tag] = 1'b1;
+      killed <= next_killed;
+      job_active_prev <= job_active;
+      if (draining) store_killed <= killed[job_tag];
+    end
+  end
+
+  assert_killed_store_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) dt_cw_valid && store_killed |-> dt_cw_drop)
+  else $error("%m: carry write of killed tag %0d not dropped", job_tag);
+
+endmodule
+
+bind izs_detrend izs_kill_store_chk u_izs_kill_store_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .kill_valid(kill_valid),
+    .kill_tag(kill_tag),
+    .job_active(job_active_reg),
+    .job_tag(job_tag_reg),
+    .draining(state_reg == ST_DRAIN),
+    .dt_cw_valid(dt_cw_valid),
+    .dt_cw_drop(dt_cw_drop)
 );

@@ -20,7 +20,22 @@ module izs_rdma_chk (
     input logic         f_done,
     input logic         cr_valid,
     input logic         cr_ready,
-    input logic [274:0] cr_meta
+    input logic [274:0] cr_meta,
+
+    // KILLS
+    input logic [ 15:0] hk_mask,
+    input logic         kill_valid,
+    input logic [  3:0] kill_tag,
+    input logic         tc_valid,
+    input logic         tc_ready,
+    input logic [  3:0] tc_tag,
+    input logic         issue_tile,
+    input logic [  4:0] id_next,
+    input logic         tile_q_valid,
+    input logic [  3:0] tile_tag,
+    input logic         r_tile_beat,
+    input logic [  4:0] r_id,
+    input logic [255:0] f_data
 );
 
   localparam int MAX_READS = 32;
@@ -104,6 +119,57 @@ module izs_rdma_chk (
       cr_meta
   ));
 
+  // KILLED TAGS
+  // A tag is killed from its hard shed until a command of it is accepted after the back end's
+  // notice, which starts a new job. No tile read of a killed tag is issued, and every beat of
+  // its tile from then on reaches the fill port as zeros. Each returning tile beat must belong
+  // to the command being filled, so no read lands in another job's tile.
+  logic [15:0] killed;
+  logic [15:0] notified;
+  logic [ 3:0] id_tag     [32];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      killed   <= '0;
+      notified <= '0;
+    end else begin
+      logic [15:0] next_killed;
+      logic [15:0] next_notified;
+      next_killed   = killed;
+      next_notified = notified;
+      if (tc_valid && tc_ready && notified[tc_tag]) begin
+        next_killed[tc_tag]   = 1'b0;
+        next_notified[tc_tag] = 1'b0;
+      end
+      if (kill_valid) begin
+        next_killed[kill_tag]   = 1'b1;
+        next_notified[kill_tag] = 1'b1;
+      end
+      killed   <= next_killed | hk_mask;
+      notified <= next_notified;
+      if (issue_tile) id_tag[id_next] <= tile_tag;
+    end
+  end
+
+  wire head_killed = tile_q_valid && (killed[tile_tag] || hk_mask[tile_tag]);
+
+  a_no_read_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_tile |-> !head_killed)
+  else $error("%m: tile read issued for killed tag %0d", tile_tag);
+
+  a_killed_beat_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r_tile_beat && head_killed |=> f_valid && f_data == '0)
+  else $error("%m: data of killed tag %0d reached the fill port", tile_tag);
+
+  a_beat_own_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r_tile_beat |-> tile_q_valid && id_tag[r_id] == tile_tag)
+  else $error("%m: read beat of tag %0d landed in the tile of tag %0d", id_tag[r_id], tile_tag);
+
+  cover_kill_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) r_tile_beat && head_killed);
+
 endmodule
 
 bind izs_rdma izs_rdma_chk u_rdma_chk (
@@ -127,5 +193,18 @@ bind izs_rdma izs_rdma_chk u_rdma_chk (
     .f_done(f_done),
     .cr_valid(cr_valid),
     .cr_ready(cr_ready),
-    .cr_meta({cr_tag, cr_tile, cr_trial, cr_beat, cr_err, cr_cold, cr_data})
+    .cr_meta({cr_tag, cr_tile, cr_trial, cr_beat, cr_err, cr_cold, cr_data}),
+    .hk_mask(hk_mask),
+    .kill_valid(kill_valid),
+    .kill_tag(kill_tag),
+    .tc_valid(tc_valid),
+    .tc_ready(tc_ready),
+    .tc_tag(tc_tag),
+    .issue_tile(issue_tile),
+    .id_next(id_next),
+    .tile_q_valid(tile_q_valid),
+    .tile_tag(tile_tag),
+    .r_tile_beat(r_tile_beat),
+    .r_id(r_id),
+    .f_data(f_data)
 );

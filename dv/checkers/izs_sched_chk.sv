@@ -35,7 +35,13 @@ module izs_sched_chk #(
     input logic        rf_last_tile,
     input logic        kill_valid,
     input logic [ 3:0] kill_tag,
-    input logic [ 5:0] kill_tiles
+    input logic [ 5:0] kill_tiles,
+    input logic [15:0] hk_mask,
+    input logic        cfg_stop_req,
+    input logic        st_stopping,
+    input logic        st_drained,
+    input logic        ev_stopped,
+    input logic [ 8:0] unit_idle
 );
 
   localparam int BUFFERS = MAX_BEAMS * 16;
@@ -63,6 +69,20 @@ module izs_sched_chk #(
   a_kill_tiles_range :
   assert property (@(posedge clk) disable iff (!rst_n) kill_valid |-> kill_tiles <= 6'd32);
 
+  // STOP DRAIN
+  a_stop_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    st_stopping && !cfg_stop_req && !(&unit_idle) |=> st_stopping)
+  else $error("%m: STOPPING ended while a unit reported work");
+
+  a_drained_units :
+  assert property (@(posedge clk) disable iff (!rst_n) st_drained |-> &unit_idle)
+  else $error("%m: DRAINED while a unit reported work");
+
+  a_stopped_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_stopped |-> $past(st_drained))
+  else $error("%m: STOPPED without a drained cycle before it");
+
   a_tc_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
     tc_valid |-> tc_slot_cur == tc_blk[1:0] && tc_slot_prev == tc_slot_cur - 2'd1);
@@ -80,6 +100,10 @@ module izs_sched_chk #(
   int tag_tiles[16];
   bit tc_valid_prev;
   bit jd_valid_prev;
+  bit hard_killed[16];  // hard shed seen by the fetcher, until the tag's next descriptor
+  bit late_allowed[16];  // the command on offer at the hard shed, accepted at most once
+  bit offer_prev;
+  logic [3:0] offer_tag_prev;
 
   function automatic int buffer(logic [5:0] beam, logic [1:0] pass, logic [1:0] slot);
     return (int'(beam) * 4 + int'(pass)) * 4 + int'(slot);
@@ -101,7 +125,30 @@ module izs_sched_chk #(
       end
       tc_valid_prev = 1'b0;
       jd_valid_prev = 1'b0;
+      offer_prev = 1'b0;
+      for (int t = 0; t < 16; t++) begin
+        hard_killed[t]  = 1'b0;
+        late_allowed[t] = 1'b0;
+      end
     end else begin
+      // HARD SHED BEFORE THE NEXT TILE
+      // The mask names a tag in the cycle after the open event. A command of that tag accepted
+      // later must be the one that was on offer, and not yet taken, in the cycle of the event.
+      for (int t = 0; t < 16; t++) begin
+        if (hk_mask[t]) begin
+          hard_killed[t]  = 1'b1;
+          late_allowed[t] = offer_prev && offer_tag_prev == 4'(t);
+        end
+      end
+      if (tc_valid && tc_ready && hard_killed[tc_tag]) begin
+        assert (late_allowed[tc_tag])
+        else $error("tile %0d of tag %0d accepted after its hard shed", tc_tile, tc_tag);
+        late_allowed[tc_tag] = 1'b0;
+      end
+      if (jd_valid && jd_ready) hard_killed[jd_tag] = 1'b0;
+      offer_prev = tc_valid && !tc_ready;
+      offer_tag_prev = tc_tag;
+
       // TAG LIFETIME
       if (jd_valid && jd_ready) begin
         assert (!tag_open[jd_tag])
@@ -156,8 +203,13 @@ module izs_sched_chk #(
           else if (released[buffer(wb_beam, wb_pass, wb_blk[1:0])] == int'(wb_blk) - 4)
             cut[int'(wb_beam)*4+int'(wb_pass)] = int'(wb_blk) - 4;
         end else begin
-          assert (opened[buffer(wb_beam, wb_pass, wb_blk[1:0])] == int'(wb_blk))
-          else $error("block %0d done in a buffer the writer did not open for it", wb_blk);
+          // The writer may already have opened block m + 4k in the buffer, and the scheduler
+          // tells them apart by block bits 3:2, so k must stay below 4.
+          int last_open;
+          last_open = opened[buffer(wb_beam, wb_pass, wb_blk[1:0])];
+          assert (last_open >= int'(wb_blk) && last_open < int'(wb_blk) + 16)
+          else $error("block %0d done while its buffer was last opened for block %0d", wb_blk,
+                      last_open);
           released[buffer(wb_beam, wb_pass, wb_blk[1:0])] = int'(wb_blk);
         end
       end
@@ -208,5 +260,11 @@ bind izs_sched izs_sched_chk #(
     .rf_last_tile(rf_last_tile),
     .kill_valid(kill_valid),
     .kill_tag(kill_tag),
-    .kill_tiles(kill_tiles)
+    .kill_tiles(kill_tiles),
+    .hk_mask(hk_mask),
+    .cfg_stop_req(cfg_stop_req),
+    .st_stopping(st_stopping),
+    .st_drained(st_drained),
+    .ev_stopped(ev_stopped),
+    .unit_idle({ing_idle, scr_idle, t1_idle, wd_idle, rd_idle, t2_idle, dt_idle, bx_idle, cd_idle})
 );

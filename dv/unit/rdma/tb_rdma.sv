@@ -48,6 +48,7 @@ module tb_rdma;
   logic tc_cold;
   logic kill_valid = 1'b0;
   logic [3:0] kill_tag = 4'd0;
+  logic [15:0] hk_mask = 16'd0;
   logic rf_valid;
   logic [3:0] rf_tag;
   logic rf_last_tile;
@@ -114,6 +115,7 @@ module tb_rdma;
       .tc_vend(tc_vend),
       .tc_last_tile(tc_last_tile),
       .tc_cold(tc_cold),
+      .hk_mask(hk_mask),
       .kill_valid(kill_valid),
       .kill_tag(kill_tag),
       .rf_valid(rf_valid),
@@ -207,6 +209,7 @@ module tb_rdma;
   int tc_gap_pct = 0;
   int free_delay_max = 0;
   bit kill_mode = 0;
+  bit half_mode = 0;  // hard shed of the tile being fetched, ahead of the back end's notice
   bit free_hold = 0;  // tree2 keeps both halves busy
   bit cr_hold = 0;  // the back end takes no carry record
   int errors = 0;
@@ -433,9 +436,10 @@ module tb_rdma;
           end
           seen[pos][f_half] = 1;
           fill_count++;
-          if (!in_range(c, pos) || zeroed(c, pos / 8)) expect_data = '0;
+          if (!in_range(c, pos) || zeroed(c, pos / 8) || late_killed(c)) expect_data = '0;
           else expect_data = u_mem.peek(tile_addr(c, pos, int'(f_half)));
-          if (!c.tile_err[pos/8] && f_data !== expect_data) begin
+          if (!c.tile_err[pos/8] && f_data !== expect_data &&
+              !(killed_uid.exists(c.uid) && cycle <= kill_cycle + 1 && f_data == '0)) begin
             $error("fill data mismatch at tile %0d pos %0d half %0d", c.tile, pos, f_half);
             errors++;
           end
@@ -599,8 +603,15 @@ module tb_rdma;
   bit killed_uid[int];
   bit issued[longint];  // uid * 512 + burst, or uid * 512 + 256 + trial
   int kill_edge = -1;
+  longint kill_cycle = 0;
   int edge_count = 0;
   int kills_done = 0;
+  int offers_at_kill = 0;  // hard sheds with a command of the job still on offer
+
+  // Beats of a killed command that arrive after the kill are zeros, even from reads in flight.
+  function automatic bit late_killed(cmd_t c);
+    return killed_uid.exists(c.uid) && cycle > kill_cycle + 1;
+  endfunction
 
   function automatic bit zeroed(cmd_t c, int g);
     return killed_uid.exists(c.uid) && !issued.exists(longint'(c.uid) * 512 + g);
@@ -612,10 +623,18 @@ module tb_rdma;
 
   always @(posedge clk) begin
     edge_count++;
-    if (rst_n && kill_valid) begin
-      kill_edge = edge_count;
+    if (rst_n && kill_valid && !half_mode) begin
+      kill_edge  = edge_count;
+      kill_cycle = cycle;
       foreach (sent_q[i]) if (sent_q[i].tag == kill_tag) killed_uid[sent_q[i].uid] = 1;
       foreach (carry_q[i]) if (carry_q[i].tag == kill_tag) killed_uid[carry_q[i].uid] = 1;
+    end
+    if (rst_n && hk_mask != 16'd0) begin
+      kill_edge  = edge_count;
+      kill_cycle = cycle;
+      foreach (sent_q[i]) if (hk_mask[sent_q[i].tag]) killed_uid[sent_q[i].uid] = 1;
+      foreach (carry_q[i]) if (hk_mask[carry_q[i].tag]) killed_uid[carry_q[i].uid] = 1;
+      foreach (pending_q[i]) if (hk_mask[pending_q[i].tag]) killed_uid[pending_q[i].uid] = 1;
     end
     if (kill_mode && rst_n && arvalid && arready) begin
       logic [ADDR_W-1:0] offset;
@@ -667,6 +686,12 @@ module tb_rdma;
     kill_tag   <= 4'($urandom);
   endtask
 
+  task automatic hard_kill(logic [3:0] tag);
+    hk_mask <= 16'd1 << tag;
+    @(posedge clk);
+    hk_mask <= 16'd0;
+  endtask
+
   // Each round queues two or three jobs of distinct beams behind busy tree2 halves and a held
   // carry stream, lets some bursts out in random mode, kills one job whose commands were all
   // accepted, and drains. Tags repeat across rounds, so a killed tag must read again later.
@@ -682,7 +707,7 @@ module tb_rdma;
     first = next_uid;
     for (int j = 0; j < jobs; j++) begin
       tags[j]  = 4'(j + 4 * (round % 2));
-      tiles[j] = 1 + int'($urandom % 2);
+      tiles[j] = half_mode && j == 0 ? 3 : 1 + int'($urandom % 2);
       for (int k = 0; k < tiles[j]; k++) begin
         c = make_cmd(next_uid);
         c.tag = tags[j];
@@ -702,6 +727,38 @@ module tb_rdma;
     free_hold = 1;
     cr_hold = 1;
     repeat (50) @(posedge clk);
+    if (half_mode) begin
+      // The first job's first tile is part filled, reads are in flight, and its third command
+      // is still on offer when the hard shed comes. The back end's notice follows once every
+      // command of the job was accepted.
+      logic [3:0] tag;
+      int stop_at;
+      free_hold = 0;
+      cr_hold = 0;
+      stop_at = 600 + int'($urandom % 2400);
+      while (fill_count < stop_at) @(posedge clk);
+      tag = sent_q[0].tag;
+      if (tag != tags[0]) begin
+        $error("round %0d: the first job is not the one being fetched", round);
+        errors++;
+      end
+      if (tc_valid && tc_tag == tag) offers_at_kill++;
+      hard_kill(tag);
+      kills_done++;
+      begin
+        bit left;
+        left = 1;
+        while (left) begin
+          @(posedge clk);
+          left = tc_valid && tc_tag == tag;
+          foreach (pending_q[i]) if (pending_q[i].tag == tag) left = 1;
+        end
+      end
+      repeat (int'($urandom % 20)) @(posedge clk);
+      kill_job(tag);
+      while (sent_q.size() > 0 || carry_q.size() > 0 || pending_q.size() > 0) @(posedge clk);
+      return;
+    end
     if (random_mode) begin
       free_hold = 0;
       cr_hold = 0;
@@ -756,6 +813,7 @@ module tb_rdma;
       u_mem.interleave = 0;
     end
     kill_mode = $test$plusargs("KILL");
+    half_mode = $test$plusargs("HALF");
     if (kill_mode) begin
       int rounds;
       int next_uid;
@@ -781,6 +839,10 @@ module tb_rdma;
                kills_done, u_mem.rd_bursts);
       if (kills_done != rounds) begin
         $error("%0d kills in %0d rounds", kills_done, rounds);
+        errors++;
+      end
+      if (half_mode && offers_at_kill == 0) begin
+        $error("no hard shed met a command of its job on offer");
         errors++;
       end
       if (rd_err_events != expected_rd_err_events) errors++;

@@ -11,3 +11,6 @@ $(eval $(call sim_test,rdma_kill,dv/unit/rdma/files.f,tb_rdma,+KILL))
 $(eval $(call sim_test,rdma_kill_random,dv/unit/rdma/files.f,tb_rdma,+KILL +RANDOM))
 TESTS += rdma_turns
 $(eval $(call sim_test,rdma_turns,dv/unit/rdma/files.f,tb_rdma,+TURNS))
+TESTS += rdma_kill_half rdma_kill_half_random
+$(eval $(call sim_test,rdma_kill_half,dv/unit/rdma/files.f,tb_rdma,+KILL +HALF))
+$(eval $(call sim_test,rdma_kill_half_random,dv/unit/rdma/files.f,tb_rdma,+KILL +HALF +RANDOM))

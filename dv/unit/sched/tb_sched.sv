@@ -121,6 +121,8 @@ module tb_sched;
   logic kill_valid;
   logic [3:0] kill_tag;
   logic [5:0] kill_tiles;
+  logic [15:0] hk_mask;
+  logic [8:0] unit_busy = '0;  // ingest, scrunch, tree1, wdma, rdma, tree2, detrend, boxcar, cand
 
   izs_sched #(
       .MAX_BEAMS(MAX_BEAMS)
@@ -187,7 +189,17 @@ module tb_sched;
       .sh_blk(sh_blk),
       .kill_valid(kill_valid),
       .kill_tag(kill_tag),
-      .kill_tiles(kill_tiles)
+      .kill_tiles(kill_tiles),
+      .hk_mask(hk_mask),
+      .ing_idle(!unit_busy[0]),
+      .scr_idle(!unit_busy[1]),
+      .t1_idle(!unit_busy[2]),
+      .wd_idle(!unit_busy[3]),
+      .rd_idle(!unit_busy[4]),
+      .t2_idle(!unit_busy[5]),
+      .dt_idle(!unit_busy[6]),
+      .bx_idle(!unit_busy[7]),
+      .cd_idle(!unit_busy[8])
   );
 
   // MODEL STATE
@@ -228,6 +240,11 @@ module tb_sched;
   bit blk_open[longint];  // opened by the writer, done not yet seen
   bit blk_doomed[longint];  // still open when the writer took its ring slot
   int doomed_sheds = 0;
+  logic [15:0] hk_due = '0;  // tags the fetcher must see killed in the next cycle
+  bit late_ok[16];  // the command on offer at a hard shed may still be accepted once
+  int hk_seen = 0;
+  int late_taken = 0;
+  int stops_checked = 0;
 
   function automatic int sp(int beam, int pass);
     return beam * 4 + pass;
@@ -256,6 +273,8 @@ module tb_sched;
     if (jobs[i].state == J_DISPATCHED) begin
       jobs[i].kill_due = 1;
       jobs[i].killed   = 1;
+      hk_due[jobs[i].tag] = 1'b1;
+      late_ok[jobs[i].tag] = tc_valid && int'(tc_tag) == jobs[i].tag;
     end
     jobs[i].state = J_SHED;
     cold_pending[sp(s.beam, s.pass)] = 1;
@@ -405,6 +424,14 @@ module tb_sched;
     if (rst_n) begin
       cycle++;
 
+      // the fetcher hears of a hard shed in the cycle after the open event
+      if (hk_mask !== hk_due) begin
+        $error("hard shed mask %h, expected %h", hk_mask, hk_due);
+        errors++;
+      end
+      if (hk_mask != 0) hk_seen++;
+      hk_due = '0;
+
       // a job starts with its descriptor
       if (jd_valid && !jd_valid_prev) begin
         int i;
@@ -479,7 +506,16 @@ module tb_sched;
                    cur_tile, j.beam, j.pass, j.blk, tc_tile, tc_blk, tc_last_tile, tc_cold, j.cold);
             errors++;
           end
-          if (j.killed) late_tiles++;
+          if (j.killed) begin
+            late_tiles++;
+            late_taken++;
+            if (!late_ok[j.tag]) begin
+              $error("tile of job %0d.%0d.%0d accepted after its hard shed, not on offer then",
+                     j.beam, j.pass, j.blk);
+              errors++;
+            end
+            late_ok[j.tag] = 0;
+          end
           if (late_tiles > 1) begin
             $error("tiles of a killed job still dispatched");
             errors++;
@@ -508,9 +544,12 @@ module tb_sched;
           b = find_job(int'(wb_beam), int'(wb_pass), int'(wb_blk) - 3);
           if (holding(a)) expect_shed(a);
           if (holding(b)) expect_shed(b);
-          // job m-3 not yet released also holds slot m mod 4, so its release is shed
+          // job m-3 not yet released also holds slot m mod 4, so its release is shed, and so
+          // is block m-4 when its DONE has not come yet
           if (blk_open.exists(blk_key(int'(wb_beam), int'(wb_pass), int'(wb_blk) - 3)))
             blk_doomed[blk_key(int'(wb_beam), int'(wb_pass), int'(wb_blk)-3)] = 1;
+          if (blk_open.exists(blk_key(int'(wb_beam), int'(wb_pass), int'(wb_blk) - 4)))
+            blk_doomed[blk_key(int'(wb_beam), int'(wb_pass), int'(wb_blk)-4)] = 1;
           blk_open[blk_key(int'(wb_beam), int'(wb_pass), int'(wb_blk))] = 1;
         end else begin
           longint key;
@@ -693,6 +732,7 @@ module tb_sched;
     jc_q_due.delete();
     blk_open.delete();
     blk_doomed.delete();
+    hk_due = '0;
     for (int i = 0; i < 16; i++) begin
       tag_job[i]  = -1;
       tag_open[i] = 0;
@@ -720,6 +760,70 @@ module tb_sched;
       n++;
     end
     repeat (10) @(posedge clk);
+  endtask
+
+  // STOP DRAIN
+  // True once the model holds no job, tile fill or job end still to come.
+  function automatic bit model_empty();
+    if (jc_q_tag.size() != 0 || fill_q_tag.size() != 0 || shed_q.size() != 0) return 0;
+    foreach (tag_open[t]) if (tag_open[t]) return 0;
+    foreach (jobs[i]) if (jobs[i].state != J_DONE && jobs[i].state != J_SHED) return 0;
+    return 1;
+  endfunction
+
+  // STOP with unit k still busy (or none for k < 0): STOPPING and DRAINED must wait for the
+  // scheduler's own jobs and for that unit, and STOPPED must follow within two cycles.
+  task automatic stop_drain(int k);
+    int n;
+    @(negedge clk);
+    if (k >= 0) unit_busy[k] = 1'b1;
+    cfg_stop_req = 1;
+    @(negedge clk);
+    cfg_stop_req = 0;
+    n = 0;
+    while (!(model_empty() && k >= 0 && n > 300) && !(k < 0 && ev_stopped) && n < 400000) begin
+      @(posedge clk);
+      n++;
+      if (!st_stopping && !ev_stopped) begin
+        $error("STOPPING fell without a STOPPED event");
+        errors++;
+        break;
+      end
+      if (ev_stopped && (k >= 0 || !model_empty())) begin
+        $error("STOPPED with unit %0d busy or jobs left (model empty %0d)", k, model_empty());
+        errors++;
+        break;
+      end
+      if (st_drained && (k >= 0 || !model_empty())) begin
+        $error("DRAINED with unit %0d busy or jobs left", k);
+        errors++;
+        break;
+      end
+    end
+    if (k < 0) begin
+      if (!ev_stopped) begin
+        $error("no STOPPED after the jobs drained");
+        errors++;
+      end
+    end else begin
+      @(negedge clk);
+      unit_busy[k] = 1'b0;
+      n = 0;
+      while (!ev_stopped && n < 4) begin
+        @(posedge clk);
+        n++;
+      end
+      if (!ev_stopped) begin
+        $error("no STOPPED within two cycles of unit %0d going idle", k);
+        errors++;
+      end
+    end
+    @(negedge clk);
+    if (st_stopping || !st_drained) begin
+      $error("after STOPPED: STOPPING %0d DRAINED %0d", st_stopping, st_drained);
+      errors++;
+    end
+    stops_checked++;
   endtask
 
   // RUN
@@ -954,7 +1058,23 @@ module tb_sched;
             errors++;
           end
 
-          // random writer depth up to four on many streams while the back end is slow
+          // the writer opens block n+4 before the DONE of block n, which loses both its own
+          // buffer and its overlap
+          send_event_live(`IZS_WB_OPEN, 2, 2, 90, 0, 0, 0, 0, 0, 1);
+          send_event_live(`IZS_WB_DONE, 2, 2, 90, 1, 8, 0, 1023, 0, 1);
+          wait_idle(50000);
+          for (int m = 91; m <= 95; m++) send_event_live(`IZS_WB_OPEN, 2, 2, m, 0, 0, 0, 0, 0, 1);
+          for (int m = 91; m <= 95; m++)
+            send_event_live(`IZS_WB_DONE, 2, 2, m, 0, 0, 0, 1023, 0, 1);
+          wait_idle(100000);
+          if (doomed_sheds != 11) begin
+            $error("%0d releases shed after a buffer reopened before its DONE, 11 expected",
+                   doomed_sheds);
+            errors++;
+          end
+
+          // random writer depth up to five on many streams while the back end is slow, so the
+          // writer sometimes opens block n+4 before the DONE of block n
           tc_ready_pct = 40;
           any_live_pct = 85;
           for (int i = 0; i < STREAMS; i++) begin
@@ -968,7 +1088,7 @@ module tb_sched;
             b = $urandom % MAX_BEAMS;
             p = $urandom % 4;
             i = sp(b, p);
-            if (depth[i] < 4 && (depth[i] == 0 || $urandom % 100 < 55)) begin
+            if (depth[i] < 5 && (depth[i] == 0 || $urandom % 100 < 55)) begin
               send_event(`IZS_WB_OPEN, b, p, oldest[i] + depth[i], 0, 0, 0, 0, 0);
               depth[i]++;
             end else begin
@@ -991,6 +1111,54 @@ module tb_sched;
             s_live[i] = 0;
           end
           tc_ready_pct = 100;
+        end else if (scenario == "drain") begin
+          // STOP while jobs run, then once per unit while that unit reports busy
+          fill_lat = 40;
+          jc_lat = 300;
+          for (int b = 0; b < MAX_BEAMS; b += 2) begin
+            for (int p = 0; p < 2; p++) stream_start(b, p);
+          end
+          for (int b = 0; b < MAX_BEAMS; b += 2) begin
+            for (int p = 0; p < 2; p++) stream_step(b, p, 1);
+          end
+          stop_drain(-1);
+          for (int k = 0; k < 9; k++) begin
+            send_event_live(`IZS_WB_OPEN, k % MAX_BEAMS, k % 4, 200 + 8 * k, 0, 0, 0, 0, 0, 1);
+            send_event_live(`IZS_WB_DONE, k % MAX_BEAMS, k % 4, 200 + 8 * k, 1, 0, 0, 1023, 0, 1);
+            stop_drain(k);
+          end
+          if (stops_checked != 10) begin
+            $error("%0d of 10 STOP drains checked", stops_checked);
+            errors++;
+          end
+        end else if (scenario == "kill_offer") begin
+          // Hard shed of a job with three tiles accepted, the third still filling, and the fourth
+          // on offer: the fetcher hears of it in the next cycle, the fourth is the only tile
+          // still accepted, and the kill notice counts four.
+          fill_lat = 3000;
+          jc_lat = 50;
+          any_live_pct = 100;
+          for (int round = 0; round < 3; round++) begin
+            int m;
+            m = 10 * round + 5;
+            tc_budget = 3;
+            send_event_live(`IZS_WB_OPEN, 5, round, m, 0, 0, 0, 0, 0, 1);
+            send_event_live(`IZS_WB_DONE, 5, round, m, 1, 17, 0, 1023, 0, 1);
+            while (tc_budget != 0) @(posedge clk);
+            repeat (20 + round * 300) @(posedge clk);
+            for (int n = m + 1; n <= m + 3; n++)
+              send_event_live(`IZS_WB_OPEN, 5, round, n, 0, 0, 0, 0, 0, 1);
+            repeat (30) @(posedge clk);
+            tc_budget = -1;
+            for (int n = m + 1; n <= m + 3; n++)
+              send_event_live(`IZS_WB_DONE, 5, round, n, 0, 0, 0, 1023, 0, 1);
+            wait_idle(200000);
+          end
+          if (hk_seen != 3 || late_taken != 3 || kills_some != 3) begin
+            $error("hard sheds %0d, late tiles %0d, kills with tiles %0d: three each expected",
+                   hk_seen, late_taken, kills_some);
+            errors++;
+          end
         end else if (scenario == "hard") begin
           // the back end stalls, so the writer catches up with held buffers
           fill_lat = 200;
@@ -1023,12 +1191,11 @@ module tb_sched;
         end
         wait_idle(200000);
 
-        // stop: drained, then stopped within the settle time
+        // stop with nothing left: STOPPING for one cycle, then STOPPED
         @(negedge clk);
         cfg_stop_req = 1;
         @(negedge clk);
         cfg_stop_req = 0;
-        @(negedge clk);
         if (!st_stopping) begin
           $error("STOPPING not shown after STOP");
           errors++;
@@ -1036,7 +1203,7 @@ module tb_sched;
         begin
           int n;
           n = 0;
-          while (!ev_stopped && n < 20000) begin
+          while (!ev_stopped && n < 4) begin
             @(posedge clk);
             n++;
           end
@@ -1086,7 +1253,8 @@ module tb_sched;
       $error("%0d sheds in a flow that keeps up", sheds_seen);
       errors++;
     end
-    if ((scenario == "hard" || scenario == "soft" || scenario == "reopen") && sheds_seen == 0) begin
+    if ((scenario == "hard" || scenario == "soft" || scenario == "reopen" ||
+         scenario == "kill_offer") && sheds_seen == 0) begin
       $error("scenario %s shed nothing", scenario);
       errors++;
     end

@@ -12,3 +12,7 @@ TESTS += sched_stale
 $(eval $(call sim_test,sched_stale,dv/unit/sched/files.f,tb_sched,+SCENARIO=stale +XIDLE))
 TESTS += sched_reopen
 $(eval $(call sim_test,sched_reopen,dv/unit/sched/files.f,tb_sched,+SCENARIO=reopen +XIDLE))
+TESTS += sched_drain sched_kill_offer
+QUICK_TESTS += sched_drain
+$(eval $(call sim_test,sched_drain,dv/unit/sched/files.f,tb_sched,+SCENARIO=drain))
+$(eval $(call sim_test,sched_kill_offer,dv/unit/sched/files.f,tb_sched,+SCENARIO=kill_offer))
