@@ -194,7 +194,11 @@ accepted, and is filled with zeros. The back end hears of the kill later,
 with the final tile count, once no command of the job is on offer. A
 killed tag stays killed in rdma until its next job's first command after
 that notice, and by then every tile of the killed job has left rdma,
-because the back end ends a killed job only after its last tile.
+because the back end ends a killed job only after its last tile. Rounds of
+the killed job that detrend stores before the notice reaches it still
+write their carry records, from zeros or from data read before the kill.
+Nothing reads them, because the next job of that (beam, pass) starts
+cold.
 
 tree2 holds two tile buffers. Each buffer is 32 row banks, and each row
 bank is four single-port sub-banks of 512 x 20 bits interleaved by sample

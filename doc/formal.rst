@@ -218,6 +218,13 @@ target took 316 s on two cores that other jobs also
 loaded, most of it in ``ram_d12`` (126 s), ``ram_d10`` (57 s) and the two
 fetcher tasks (71 s).
 
+After the STOP drain, the buffer identity and the hard-shed mask went into
+the scheduler and the fetcher, ``formal-sched-bmc`` (33 s),
+``formal-rdma-ids`` (165 s) and ``formal-rdma-place`` (161 s) were run
+again and passed, and so did the eight ``formal_sva_sched_*`` and
+``formal_sva_rdma_*`` tests. The FIFO, tree2 and register tasks, whose
+units did not change, were not run again.
+
 Before the proofs were trusted, each harness was run on copies of the RTL
 with one planted fault: a swapped word order, a pointer without wrap, a
 miscounted output buffer, a dropped skid word, a wrong free level, a wrong
@@ -227,6 +234,32 @@ with a counterexample. The miscounted output buffer passes at depth 10 and
 fails at depth 12. A butterfly engine that raises done before its last
 write did not finish within 5 minutes, and a drain that stops after one
 round passes, because the engine contracts do not cover either.
+
+Two scheduler rules are checked in simulation only, by the unit checkers
+rather than the proofs:
+
+* Buffer identity. The writer model of the proof keeps at most two blocks
+  of a stream open, so an OPEN of block m + 4 before the DONE of block m
+  lies outside it. The scheduler keeps bits 3:2 of the last block opened
+  in every buffer and sheds a DONE that does not match them, so it needs
+  no order between the two events. ``izs_sched_chk`` asserts that the last
+  open of a buffer is less than 16 blocks ahead of each DONE, which is
+  what two bits can tell apart, and ``sched_reopen`` runs a writer five
+  blocks deep.
+* Hard shed before the next tile. The scheduler testbench checks that the
+  mask of killed tags names the job in the cycle after the open event, and
+  ``izs_sched_chk`` asserts that a later tile command of the job is
+  accepted only if it was already on offer then. ``izs_rdma_chk`` asserts that no tile read of a killed tag is
+  issued, that every beat of its tile reaches the fill port as zeros from
+  then on, and that every returning beat belongs to the tile being filled.
+  ``izs_cand_chk`` asserts that no record or job summary of a killed tag
+  leaves, and that detrend marks for dropping every carry write of a
+  killed job whose store starts after the kill notice. These run in
+  ``sched_kill_offer``, ``rdma_kill_half`` and the back-end kill tests.
+
+The STOP drain has no proof either. ``izs_sched_chk`` asserts that
+STOPPING never ends while a unit reports work and that STOPPED follows a
+drained cycle, and ``sched_drain`` holds each unit busy in turn.
 
 The checker ``a_tile_prev_written`` runs in ``formal_sva_sched_stale``.
 That scenario opens four blocks of one stream before closing the oldest.
