@@ -582,11 +582,11 @@ STOP
    and their records leave. The drain ends on emptiness alone, never on a
    timer. Once ``STATUS.DRAINED`` is set while STOPPING, RUNNING and
    STOPPING clear and ``STOPPED`` is raised within two cycles. If no
-   frame was begun since RUN, nothing is closed. With the output ready and the memory latency at most 400
-   cycles, STOPPING lasts at most 1.5 native block periods (48.3 M
-   cycles). While the sink holds the output, DRAINED stays low and
-   STOPPING stays set until the last record and summary, SHED summaries
-   included, have been accepted.
+   frame was begun since RUN, nothing is closed. With the output ready
+   and the memory latency at most 400 cycles, STOPPING lasts at most 1.5
+   native block periods (48.3 M cycles). While the sink holds the output,
+   DRAINED stays low and STOPPING stays set until the last record and
+   summary, SHED summaries included, have been accepted.
 
 Spectra that arrive while not RUNNING or while STOPPING are accepted and
 discarded without counting. Spectra still queued in the input FIFO when
