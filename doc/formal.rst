@@ -249,9 +249,10 @@ rather than the proofs:
 * Hard shed before the next tile. The scheduler testbench checks that the
   mask of killed tags names the job in the cycle after the open event, and
   ``izs_sched_chk`` asserts that a later tile command of the job is
-  accepted only if it was already on offer then. ``izs_rdma_chk`` asserts that no tile read of a killed tag is
-  issued, that every beat of its tile reaches the fill port as zeros from
-  then on, and that every returning beat belongs to the tile being filled.
+  accepted only if it was already on offer then. ``izs_rdma_chk`` asserts
+  that no tile read of a killed tag is issued, that every beat of its tile
+  reaches the fill port as zeros from then on, and that every returning
+  beat belongs to the tile being filled.
   ``izs_cand_chk`` asserts that no record or job summary of a killed tag
   leaves, and that detrend marks for dropping every carry write of a
   killed job whose store starts after the kill notice. These run in
