@@ -55,7 +55,10 @@ module izs_cand #(
     // COUNTER EVENTS
     output wire ev_cand,
     output wire ev_storm,
-    output wire ev_job_done
+    output wire ev_job_done,
+
+    // STATUS
+    output wire cd_idle
 );
 
   // WIDTHS
@@ -96,7 +99,7 @@ module izs_cand #(
       .level(jq_level)
   );
 
-  wire unused_jq = ^{jq_level, jq_valid};
+  wire unused_jq = ^{jq_level};
 
   wire [TAG_W-1:0] jq_tag = jq_data[JD_W-1-:TAG_W];
   wire [`IZS_BEAM_W-1:0] jq_beam = jq_data[JD_W-TAG_W-1-:`IZS_BEAM_W];
@@ -266,24 +269,28 @@ module izs_cand #(
   wire scan_done = scan_next_lane && sv_lane_reg == 3'd7;
 
   // Candidate and its neighbour lists, taken from the banks
+  // Neighbour lane sv_lane - 2 .. sv_lane + 2 as a 5-bit sum, whose bit 4 marks the round
+  // before (below lane 0) and bit 3 the round after (above lane 7).
   reg [BANK_W*4-1:0] near_bank;
   reg [5*4-1:0] near_count;
+  reg [4:0] near_sum;
+  reg [2:0] near_lane;
   integer d;
-  integer n;
 
   always @(*) begin
     for (d = 0; d < 4; d = d + 1) begin
-      n = {29'd0, sv_lane_reg};
-      n = n + (d < 2 ? d - 2 : d - 1);
-      if (n < 0) begin
-        near_bank[d*BANK_W+:BANK_W] = r2_bank[(n+LANES)*BANK_W+:BANK_W];
-        near_count[d*5+:5] = r2_count[(n+LANES)*5+:5];
-      end else if (n >= LANES) begin
-        near_bank[d*BANK_W+:BANK_W] = r0_bank[(n-LANES)*BANK_W+:BANK_W];
-        near_count[d*5+:5] = r0_count[(n-LANES)*5+:5];
+      near_sum  = {2'b00, sv_lane_reg} + (d == 0 ? 5'b11110 : d == 1 ? 5'b11111 :
+                                          d == 2 ? 5'b00001 : 5'b00010);
+      near_lane = near_sum[2:0];
+      if (near_sum[4]) begin
+        near_bank[d*BANK_W+:BANK_W] = r2_bank[near_lane*BANK_W+:BANK_W];
+        near_count[d*5+:5] = r2_count[near_lane*5+:5];
+      end else if (near_sum[3]) begin
+        near_bank[d*BANK_W+:BANK_W] = r0_bank[near_lane*BANK_W+:BANK_W];
+        near_count[d*5+:5] = r0_count[near_lane*5+:5];
       end else begin
-        near_bank[d*BANK_W+:BANK_W] = r1_bank[n*BANK_W+:BANK_W];
-        near_count[d*5+:5] = r1_count[n*5+:5];
+        near_bank[d*BANK_W+:BANK_W] = r1_bank[near_lane*BANK_W+:BANK_W];
+        near_count[d*5+:5] = r1_count[near_lane*5+:5];
       end
     end
   end
@@ -528,6 +535,7 @@ module izs_cand #(
 
   // RECORDS AND SUMMARIES
   wire [4:0] list_index;
+  wire out_idle;
   wire [5:0] hand_count = job_any_live_reg ? top_count_reg : 6'd0;
   wire hand_storm = job_any_live_reg && job_storm_reg;
 
@@ -564,7 +572,22 @@ module izs_cand #(
       .m_axis_cand_tlast(m_axis_cand_tlast),
       .ev_cand(ev_cand),
       .ev_storm(ev_storm),
-      .ev_job_done(ev_job_done)
+      .ev_job_done(ev_job_done),
+      .out_idle(out_idle)
   );
+
+  // STATUS
+  reg cd_idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cd_idle_reg <= 1'b1;
+    end else begin
+      cd_idle_reg <= out_idle && !job_active_reg && !jq_valid && ctl_valid_reg == {LEVELS{1'b0}} &&
+          conf_empty && sv_idle && !round_end_reg && !ca_valid_reg;
+    end
+  end
+
+  assign cd_idle = cd_idle_reg;
 
 endmodule
