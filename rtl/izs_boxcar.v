@@ -92,6 +92,7 @@ module izs_boxcar #(
   // WIDTHS
   localparam LANES = `IZS_LANES;
   localparam WIDTHS = `IZS_WIDTHS;
+  localparam SLOTS = 16;  // codes of the 4-bit width index
   localparam Y_W = `IZS_L2_W + 5;
   localparam ODD_W = Y_W + 15;
   localparam BEAT_W = `IZS_AXI_DATA_W;
@@ -301,13 +302,17 @@ module izs_boxcar #(
 
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_div
-      wire [WIDTHS*32-1:0] sums = ser_sum_reg[g*WIDTHS*32+:WIDTHS*32];
+      // Widths past the last read as zero.
+      wire [SLOTS*32-1:0] sums = {
+        {((SLOTS - WIDTHS) * 32) {1'b0}}, ser_sum_reg[g*WIDTHS*32+:WIDTHS*32]
+      };
+      wire [SLOTS-1:0] passes = {{(SLOTS - WIDTHS) {1'b0}}, ser_pass_reg[g*WIDTHS+:WIDTHS]};
       wire [31:0] sum = sums[issue_width*32+:32];
       wire [Y_W-1:0] sigma = ser_sigma_reg[g*Y_W+:Y_W];
       wire [ODD_W-1:0] odd = ser_odd_reg[g*ODD_W+:ODD_W];
       wire [DEN_W-1:0] den_even = {{(DEN_W - Y_W) {1'b0}}, sigma} << (5'd15 + {1'b0, issue_width[3:1]});
       wire [DEN_W-1:0] den_odd = {{(DEN_W - ODD_W) {1'b0}}, odd} << ({1'b0, issue_width[3:1]} + 4'd1);
-      wire event_bit = ser_pass_reg[g*WIDTHS+issue_width];
+      wire event_bit = passes[issue_width];
 
       izs_div #(
           .NUM_W(NUM_W),
