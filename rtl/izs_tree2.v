@@ -184,23 +184,25 @@ module izs_tree2 #(
   generate
     for (buffer = 0; buffer < 2; buffer = buffer + 1) begin : g_buffer
       localparam BUFFER_ID = buffer;
-      wire compute_own = core_busy && compute_buf_reg == BUFFER_ID[0];
       wire drain_own = drain_buf_reg == BUFFER_ID[0];
 
       izs_tree2_buf u_buf (
-          .clk          (clk),
-          .compute_own  (compute_own),
-          .compute_en   (core_en),
-          .compute_we   (core_we),
-          .compute_addr (core_addr),
-          .compute_wdata(core_wdata),
-          .fill_en      (fill_valid_reg && fill_buf_reg == BUFFER_ID[0]),
-          .fill_half    (fill_half_reg),
-          .fill_pos     (fill_pos_reg),
-          .fill_data    (fill_data_reg),
-          .drain_en     (drain_own ? drain_en : {ROWS{1'b0}}),
-          .drain_addr   (drain_addr),
-          .rdata        (buf_rdata[buffer])
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .compute_claim  (core_start && compute_sel_reg == BUFFER_ID[0]),
+          .compute_release(core_done),
+          .compute_en     (core_en),
+          .compute_we     (core_we),
+          .compute_addr   (core_addr),
+          .compute_wdata  (core_wdata),
+          .fill_claim     (f_valid && fill_sel_reg == BUFFER_ID[0]),
+          .fill_claim_half(f_half),
+          .fill_claim_bank(f_pos[1:0]),
+          .fill_pos       (fill_pos_reg),
+          .fill_data      (fill_data_reg),
+          .drain_en       (drain_own ? drain_en : {ROWS{1'b0}}),
+          .drain_addr     (drain_addr),
+          .rdata          (buf_rdata[buffer])
       );
     end
   endgenerate
