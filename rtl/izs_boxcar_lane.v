@@ -33,6 +33,8 @@ module izs_boxcar_lane #(
   localparam Y_W = `IZS_L2_W + 5;
   localparam SIGMA_W = `IZS_L2_W + 5;
   localparam S_W = Y_W + 9;
+  localparam S_LOW_W = S_W / 2;
+  localparam S_HIGH_W = S_W - S_LOW_W;
   localparam RUN_W = 9;
   localparam ODD_W = SIGMA_W + 15;
   localparam THR_W = `IZS_SNR_W;
@@ -54,7 +56,16 @@ module izs_boxcar_lane #(
   // STAGE 1: PREFIX AND SCALE PRODUCTS
   wire take1 = en && in_live;
   wire [S_W-1:0] y_ext = {{(S_W - Y_W) {in_y[Y_W-1]}}, in_y};
-  wire [S_W-1:0] prefix_next = prefix_reg + (in_search ? y_ext : {S_W{1'b0}});
+  wire [S_W-1:0] y_add = in_search ? y_ext : {S_W{1'b0}};
+
+  // Each wide add and subtract of the prefix path is split in two halves with the upper half
+  // computed for both carries, so that no full-width carry chain sits in one cycle.
+  wire [S_LOW_W:0] prefix_low = {1'b0, prefix_reg[S_LOW_W-1:0]} + {1'b0, y_add[S_LOW_W-1:0]};
+  wire [S_HIGH_W-1:0] prefix_high_clear = prefix_reg[S_W-1:S_LOW_W] + y_add[S_W-1:S_LOW_W];
+  wire [S_HIGH_W-1:0] prefix_high_carry = prefix_reg[S_W-1:S_LOW_W] + y_add[S_W-1:S_LOW_W] + 1'b1;
+  wire [S_W-1:0] prefix_next = {
+    prefix_low[S_LOW_W] ? prefix_high_carry : prefix_high_clear, prefix_low[S_LOW_W-1:0]
+  };
   wire [RUN_W-1:0] run_next = !in_search ? {RUN_W{1'b0}} : run_reg == RUN_MAX ? RUN_MAX : run_reg + 1'b1;
 
   reg s1_live_reg;
@@ -101,6 +112,21 @@ module izs_boxcar_lane #(
     end
   end
 
+  // BOXCAR SUBTRACT
+  wire [WIDTHS*S_W-1:0] box_sum;
+
+  genvar b;
+  generate
+    for (b = 0; b < WIDTHS; b = b + 1) begin : g_box
+      wire [S_W-1:0] old = old_prefix[b*S_W+:S_W];
+      wire [S_LOW_W:0] low = {1'b0, s1_prefix_reg[S_LOW_W-1:0]} - {1'b0, old[S_LOW_W-1:0]};
+      wire [S_HIGH_W-1:0] high_clear = s1_prefix_reg[S_W-1:S_LOW_W] - old[S_W-1:S_LOW_W];
+      wire [S_HIGH_W-1:0] high_borrow = s1_prefix_reg[S_W-1:S_LOW_W] + ~old[S_W-1:S_LOW_W];
+
+      assign box_sum[b*S_W+:S_W] = {low[S_LOW_W] ? high_borrow : high_clear, low[S_LOW_W-1:0]};
+    end
+  endgenerate
+
   wire                  take2 = en && s1_live_reg;
 
   reg                   s2_live_reg;
@@ -119,10 +145,8 @@ module izs_boxcar_lane #(
       s2_live_reg <= s1_live_reg;
     end
     if (en) begin
-      s2_tested_reg <= tested;
-      for (i = 0; i < WIDTHS; i = i + 1) begin
-        s2_sum_reg[i*S_W+:S_W] <= s1_prefix_reg - old_prefix[i*S_W+:S_W];
-      end
+      s2_tested_reg   <= tested;
+      s2_sum_reg      <= box_sum;
       s2_sigma_reg    <= s1_sigma_reg;
       s2_mt_reg       <= s1_mt_reg;
       s2_odd_reg      <= s1_odd_reg;
