@@ -273,15 +273,26 @@ module izs_boxcar #(
   wire [LEVEL_W-1:0] out_level;
   wire credit = {1'b0, pending_reg} + {1'b0, out_level} < OUT_DEPTH;
   wire issue = ser_valid_reg && credit;
-  wire issue_last = issue && (ser_left_reg & ~issue_bit) == {WIDTHS{1'b0}};
+
+  // The last slot of a sample is known a cycle ahead from the widths still to issue, which
+  // keeps the width scan off the enable of the whole pipeline.
+  reg ser_last_reg;  // at most one width left to issue
+  wire [WIDTHS-1:0] union_rest = test_union & (test_union - 1'b1);
+  wire [WIDTHS-1:0] left_rest = ser_left_reg & (ser_left_reg - 1'b1);
+  wire [WIDTHS-1:0] left_rest_next = left_rest & (left_rest - 1'b1);
+  wire issue_last = issue && ser_last_reg;
 
   assign en = !ser_valid_reg || issue_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ser_valid_reg <= 1'b0;
+      ser_last_reg  <= 1'b1;
     end else if (en) begin
       ser_valid_reg <= test_live;
+      ser_last_reg  <= union_rest == {WIDTHS{1'b0}};
+    end else if (issue) begin
+      ser_last_reg <= left_rest_next == {WIDTHS{1'b0}};
     end
     if (en) begin
       ser_ctl_reg   <= test_ctl;
