@@ -74,6 +74,35 @@ The macros are 492 of ``fakeram7_2048x39``, 324 of ``fakeram7_256x256``, 513 of
 ``fakeram7_256x32``, 12 of ``fakeram_256x128``, 8 of ``fakeram7_64x256``, 7 of
 ``fakeram_256x64`` and 6 of ``fakeram7_128x64``. They make up most of the area.
 
+These figures predate the timing changes in ``izs_tree2_buf``, ``izs_boxcar``,
+``izs_boxcar_lane`` and ``izs_div``. Each sub-bank of the tree2 buffers now keeps its own
+registered port select and fill hit, the boxcar prefix add and boxcar subtracts are split in
+two halves with a carry select, the serializer's last-slot flag is registered, and the
+divider's overflow compare is split over two cycles beside a trial subtract of four segments.
+``make synth`` has not finished on this RTL. Three runs were ended by the machine running out
+of memory, at about 6.2 GB, so there is no full-size figure for it yet.
+
+The two units with the changes were synthesized alone at ``MAX_BEAMS`` = 64 with
+``make pd-synth-tree2`` and ``make pd-synth-boxcar``, before and after the changes. Their ports
+carry the input and output delays of the constraints, so their slack is not that of the whole
+design.
+
+=========== ====== ======== ========= ========== ======================
+Unit        RTL    Cells    Registers Area um^2  Slack, layout estimate
+=========== ====== ======== ========= ========== ======================
+izs_tree2   before   82,790    21,755  188,627.1 +159 ps
+izs_tree2   after    83,026    22,031  188,869.1 +314 ps
+izs_boxcar  before  177,949    44,408   30,080.2 -79 ps
+izs_boxcar  after   182,610    44,433   30,524.2 +49 ps
+=========== ====== ======== ========= ========== ======================
+
+Before the changes the worst path of ``izs_tree2`` ran from ``compute_buf_reg`` through
+inverters driving 312, 178 and 291 loads to the chip enables of the RAM macros, and that of
+``izs_boxcar`` through a ripple of full adders in the boxcar subtract. After them the worst
+paths are the route-out select of the tree2 butterfly (``p4_stage_reg`` to
+``write_data_reg``) and the odd-width threshold product in the boxcar lanes (``s1_thr_reg`` to
+``s2_odd_high_reg``).
+
 Layout, unit by unit
 ~~~~~~~~~~~~~~~~~~~~
 
