@@ -95,6 +95,7 @@ module izs_boxcar #(
   // WIDTHS
   localparam LANES = `IZS_LANES;
   localparam WIDTHS = `IZS_WIDTHS;
+  localparam SLOTS = 16;  // codes of the 4-bit width index
   localparam Y_W = `IZS_L2_W + 5;
   localparam ODD_W = Y_W + 15;
   localparam BEAT_W = `IZS_AXI_DATA_W;
@@ -275,15 +276,26 @@ module izs_boxcar #(
   wire [LEVEL_W-1:0] out_level;
   wire credit = {1'b0, pending_reg} + {1'b0, out_level} < OUT_DEPTH;
   wire issue = ser_valid_reg && credit;
-  wire issue_last = issue && (ser_left_reg & ~issue_bit) == {WIDTHS{1'b0}};
+
+  // The last slot of a sample is known a cycle ahead from the widths still to issue, which
+  // keeps the width scan off the enable of the whole pipeline.
+  reg ser_last_reg;  // at most one width left to issue
+  wire [WIDTHS-1:0] union_rest = test_union & (test_union - 1'b1);
+  wire [WIDTHS-1:0] left_rest = ser_left_reg & (ser_left_reg - 1'b1);
+  wire [WIDTHS-1:0] left_rest_next = left_rest & (left_rest - 1'b1);
+  wire issue_last = issue && ser_last_reg;
 
   assign en = !ser_valid_reg || issue_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ser_valid_reg <= 1'b0;
+      ser_last_reg  <= 1'b1;
     end else if (en) begin
       ser_valid_reg <= test_live;
+      ser_last_reg  <= union_rest == {WIDTHS{1'b0}};
+    end else if (issue) begin
+      ser_last_reg <= left_rest_next == {WIDTHS{1'b0}};
     end
     if (en) begin
       ser_ctl_reg   <= test_ctl;
@@ -304,13 +316,17 @@ module izs_boxcar #(
 
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_div
-      wire [WIDTHS*32-1:0] sums = ser_sum_reg[g*WIDTHS*32+:WIDTHS*32];
+      // Widths past the last read as zero.
+      wire [SLOTS*32-1:0] sums = {
+        {((SLOTS - WIDTHS) * 32) {1'b0}}, ser_sum_reg[g*WIDTHS*32+:WIDTHS*32]
+      };
+      wire [SLOTS-1:0] passes = {{(SLOTS - WIDTHS) {1'b0}}, ser_pass_reg[g*WIDTHS+:WIDTHS]};
       wire [31:0] sum = sums[issue_width*32+:32];
       wire [Y_W-1:0] sigma = ser_sigma_reg[g*Y_W+:Y_W];
       wire [ODD_W-1:0] odd = ser_odd_reg[g*ODD_W+:ODD_W];
       wire [DEN_W-1:0] den_even = {{(DEN_W - Y_W) {1'b0}}, sigma} << (5'd15 + {1'b0, issue_width[3:1]});
       wire [DEN_W-1:0] den_odd = {{(DEN_W - ODD_W) {1'b0}}, odd} << ({1'b0, issue_width[3:1]} + 4'd1);
-      wire event_bit = ser_pass_reg[g*WIDTHS+issue_width];
+      wire event_bit = passes[issue_width];
 
       izs_div #(
           .NUM_W(NUM_W),
