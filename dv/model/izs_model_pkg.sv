@@ -481,6 +481,7 @@ package izs_model_pkg;
     int cnt_long = 0;
     int cnt_bad_beam = 0;
     int cnt_missing = 0;
+    int cnt_dropped = 0;
     int cnt_spectra = 0;
     longint samples_sent[64][Passes];
 
@@ -631,13 +632,15 @@ package izs_model_pkg;
 
     // INGEST
     // beats: beats up to and including TLAST; data holds the first 48 beats, zero beyond.
-    function void spectrum(int beam, int beats, byte unsigned data[Channels]);
+    // A spectrum lost inside ingest keeps its place in the frame with a dead-filled slot.
+    function void spectrum(int beam, int beats, byte unsigned data[Channels], bit lost = 0);
       if (!running) return;
       cnt_spectra++;
       if (beats < SpecBeats) cnt_short++;
       if (beats > SpecBeats) cnt_long++;
+      if (lost) cnt_dropped++;
       if (beam >= active.beams) begin
-        cnt_bad_beam++;
+        if (!lost) cnt_bad_beam++;
         return;
       end
       if (frame < 0 || beam <= prev_beam) begin
@@ -651,7 +654,8 @@ package izs_model_pkg;
         cnt_missing++;
         native(b, zeros, 0);
       end
-      native(beam, data, 1);
+      if (lost) native(beam, zeros, 0);
+      else native(beam, data, 1);
       prev_beam = beam;
     endfunction
 
