@@ -45,7 +45,11 @@ class izs_tb_axi_mem;
   int r_valid_pct = 85;
   int b_valid_pct = 90;
   bit interleave = 1;
+  bit hold_write = 0;  // AWREADY and WREADY held low
   izs_tb_err_rule rules[$];
+  // block buffers of 2 MiB from buf_lo up to buf_hi, for the write and read meeting count
+  bit [39:0] buf_lo = 0;
+  bit [39:0] buf_hi = 0;
 
   // state
   bit [255:0] store[bit [34:0]];
@@ -64,6 +68,7 @@ class izs_tb_axi_mem;
   int read_errors = 0;
   int write_errors = 0;
   int max_outstanding = 0;
+  int buffer_meetings = 0;  // buffer writes with reads of the same buffer outstanding
 
   // previous cycle, for the stable-while-valid rule
   logic [52:0] aw_prev;
@@ -184,6 +189,12 @@ class izs_tb_axi_mem;
       b.resp = match(0, b.addr);
       if (b.resp != 0) write_errors++;
       writes++;
+      if (b.addr >= buf_lo && b.addr < buf_hi)
+        foreach (r_list[i])
+          if (r_list[i].addr >= buf_lo && (r_list[i].addr - buf_lo) >> 21 == (b.addr - buf_lo) >> 21) begin
+            buffer_meetings++;
+            break;
+          end
       aw_q.push_back(b);
       while (aw_q.size() > 0 && w_early.size() > 0) write_data(w_early.pop_front(), w_early_last.pop_front());
     end
@@ -247,8 +258,8 @@ class izs_tb_axi_mem;
   endfunction
 
   function void drive();
-    vif.awready = $urandom_range(0, 99) < aw_ready_pct;
-    vif.wready = $urandom_range(0, 99) < w_ready_pct;
+    vif.awready = !hold_write && $urandom_range(0, 99) < aw_ready_pct;
+    vif.wready = !hold_write && $urandom_range(0, 99) < w_ready_pct;
     vif.arready = $urandom_range(0, 99) < ar_ready_pct;
     // B in order, held until taken
     if (!b_busy && b_q.size() > 0 && b_q[0].ready_at <= cycle && $urandom_range(0, 99) < b_valid_pct) begin
