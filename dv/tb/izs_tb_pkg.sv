@@ -34,6 +34,7 @@ package izs_tb_pkg;
   izs_tb_l2_beat l2_beats[$];
   izs_tb_wb_event wb_events[$];
   int probe_bound = 0;
+  int drop_events = 0;  // drop events of ingest, from its own probe
 
   // GAUSSIAN NOISE
   function automatic real gauss();
@@ -818,6 +819,7 @@ package izs_tb_pkg;
           pulses = 0;
           frames = 0;
         end
+        "desc_loss", "stop_frame", "stop_shed", "stop_held", "kill_half": configure_control();
         default: fail($sformatf("unknown test %s", test));
       endcase
       mem.latency = 300 + $urandom_range(0, 200);
@@ -1246,7 +1248,7 @@ package izs_tb_pkg;
       // records of the last jobs may still sit in the sink
       repeat (2000) @(posedge sif.clk);
       reg_read(RegCntBase(0), value);
-      if (value != 0) fail($sformatf("CNT_DROPPED %0d", value));
+      if (value != model.cnt_dropped) fail($sformatf("CNT_DROPPED %0d, model %0d", value, model.cnt_dropped));
       reg_read(RegCntBase(1), value);
       if (value != model.cnt_short) fail($sformatf("CNT_SHORT %0d, model %0d", value, model.cnt_short));
       reg_read(RegCntBase(2), value);
@@ -1271,6 +1273,7 @@ package izs_tb_pkg;
       if (value != model.frames_begun) fail($sformatf("FRAME_LO %0d, frames begun %0d", value, model.frames_begun));
       begin
         bit [6:0] want = 0;
+        want[`IZS_IRQ_DROP] = model.cnt_dropped > 0;
         want[`IZS_IRQ_FRAMING] = model.cnt_short + model.cnt_long + model.cnt_bad_beam + model.cnt_missing > 0;
         want[`IZS_IRQ_SHED] = sb.shed_summaries > 0;
         want[`IZS_IRQ_AXI_ERR] = mem.read_errors + mem.write_errors > 0;
@@ -1399,13 +1402,17 @@ package izs_tb_pkg;
         join_none
       end
       if (test == "counters") counters_test();
+      else if (control_test()) control_traffic();
       else traffic(frames);
       $display("[%0d] input sent, stopping", cycle);
       finish();
       $display("[%0d] drained", cycle);
       directed_checks();
+      if (control_test()) control_checks();
       report();
     endtask
+
+    `include "izs_tb_control.svh"
   endclass
 
 endpackage

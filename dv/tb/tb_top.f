@@ -4,5 +4,6 @@ dv/model/izs_model_pkg.sv
 dv/tb/izs_tb_if.sv
 dv/tb/izs_tb_pkg.sv
 dv/tb/izs_tb_probe.sv
+dv/tb/izs_tb_ingest_probe.sv
 dv/tb/izs_invariants.sv
 dv/tb/tb_top.sv

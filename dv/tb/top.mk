@@ -5,6 +5,7 @@ TOP_START = $(call sim_random_state,izs_top)
 TESTS += top_model_selftest top_axi_mem_selftest top_pass0 top_beams top_wideband top_masked top_reset top_slverr top_decimated \
   top_framing top_storm top_reconfig top_linerate top_stall top_lost_end top_sum_fullscale \
   top_pending_write top_cfg_change top_counters top_edge256
+TESTS += top_desc_loss top_stop_frame top_stop_shed top_stop_held top_kill_half
 QUICK_TESTS += top_model_selftest top_axi_mem_selftest top_pass0 top_beams
 
 $(eval $(call sim_test,top_model_selftest,dv/model/izs_model_selftest.f,izs_model_selftest,))
@@ -27,3 +28,8 @@ $(eval $(call sim_test,top_pending_write,$(TB_F),tb_top,+TEST=pending_write $(TO
 $(eval $(call sim_test,top_cfg_change,$(TB_F),tb_top,+TEST=cfg_change $(TOP_START)))
 $(eval $(call sim_test,top_counters,$(TB_F),tb_top,+TEST=counters $(TOP_START)))
 $(eval $(call sim_test,top_edge256,$(TB_F),tb_top,+TEST=edge256 $(TOP_START)))
+$(eval $(call sim_test,top_desc_loss,$(TB_F),tb_top,+TEST=desc_loss $(TOP_START)))
+$(eval $(call sim_test,top_stop_frame,$(TB_F),tb_top,+TEST=stop_frame $(TOP_START)))
+$(eval $(call sim_test,top_stop_shed,$(TB_F),tb_top,+TEST=stop_shed $(TOP_START)))
+$(eval $(call sim_test,top_stop_held,$(TB_F),tb_top,+TEST=stop_held $(TOP_START)))
+$(eval $(call sim_test,top_kill_half,$(TB_F),tb_top,+TEST=kill_half $(TOP_START)))
