@@ -130,6 +130,74 @@ Top-level directed tests
    * - Register access
      - Every PSLVERR case, every meeting in the specification's table.
 
+Drops, drains and kills
+-----------------------
+
+These top-level tests provoke control cases that the specification defines
+but traffic alone seldom reaches. Each is bit-exact against the model at the
+memory port, on the level-2 monitor and at the candidate port, and checks the
+counters and ``IRQ_STATUS`` at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``top_desc_loss``
+     - The memory write channel is held for 30 frames, so level 1 stalls
+       and ingest drops well over 2 x ``MAX_BEAMS`` spectra in a row. Every
+       dropped spectrum keeps its slot as a dead fill, ``FRAME_LO`` counts
+       every frame sent, ``CNT_MISSING`` stays at zero, ``CNT_DROPPED``
+       equals the drops, and every later block of every beam is bit-exact.
+   * - ``top_stop_frame``
+     - STOP completes on the edge that accepts the first beat of frame
+       1,024 (passes 0 and 1). Ingest has not begun that frame, so the
+       boundary is not processed and the spectrum is discarded. The output
+       is ready and the memory latency at most 400 cycles, so STOPPING must
+       end within 1.5 native block periods.
+   * - ``top_stop_shed``
+     - The output is held from RUN, so jobs are shed at boundary 3,072.
+       STOP comes with the output still held and a SHED summary waiting,
+       and the output is released 100,000 cycles later. From then on it is
+       held for 6,000 cycles after every group, so the engine can sit idle
+       with only a SHED summary left to send.
+   * - ``top_stop_held``
+     - Every job has sent its summary. The output and the memory write
+       channel are then held, and STOP closes the open blocks, whose last
+       bursts wait 20,000 cycles and whose records wait 400,000 cycles.
+   * - ``top_kill_half``
+     - Block 0's jobs finish, then the output is held from frame 1,524 until
+       40 frames before block 4, so block 1's jobs are still running when
+       block 4 opens. The read latency is 4,000 cycles around that frame.
+       The job holding slot 0 is killed with reads outstanding, and the
+       writer writes that buffer before they return (counted at the memory
+       port, at least once). No record, no later job and no level-1 word may
+       differ from the model, which searches nothing of the shed jobs and
+       starts the next job of each beam cold.
+
+Nothing at the ports shows which spectrum was dropped, because
+``s_axis_spec_tready`` stays high and the rate at which ingest empties its
+FIFO is internal. A probe bound to ingest therefore counts its drop events,
+and the testbench gives each event to the spectrum whose beats or following
+window it falls in (32 cycles, or 1,000 cycles from the start of the stall
+to 8 frames after it). The model then dead-fills that slot. More than one
+event for a spectrum, an event outside every window, or a total that differs
+from ``CNT_DROPPED`` fails the test.
+
+The STOP tests read ``STATUS`` and ``IRQ_STATUS`` in turn from STOP until
+STOPPING clears. Each read is dated by clock edge, as is every record
+accepted by the sink. A test fails if
+
+* STOPPING is never read as set, or is still set after the drain limit,
+* a record or summary is accepted more than 2 cycles after a read showing
+  DRAINED or STOPPED (the slack allows for a registered status bit),
+* STOPPED is read as set before a later read that shows DRAINED clear,
+* the drain ends with RUNNING set or DRAINED clear, or without STOPPED.
+
+Every block must then be accounted for by its own summary or by exactly one
+SHED summary, as in the other tests.
+
 Random tests
 ------------
 
