@@ -129,13 +129,17 @@ Each line is a missed target, a failing test kept in the suite, or a feature not
   of its job (STORM) and can hide another pulse in the same job (`make accuracy`).
 - The scheduler sends a kill only once no tile command of that job is on offer, so the first
   bursts of a tile accepted in that window can still be read before the reads of the killed
-  job turn into zero fills.
+  job turn into zero fills. `top_kill_half` fails on it: the killed job reads a buffer that
+  the writer has reopened.
 - The scheduler tells an overlap buffer by the two low bits of the block index, and relies on
   the writer sending DONE of block m before OPEN of block m + 4. Neither is checked.
 - STOP's drain waits 4,095 quiet cycles after the last event, and a SHED summary still
-  waiting in the candidate unit does not hold STATUS.DRAINED.
+  waiting in the candidate unit does not hold STATUS.DRAINED. The STOP tests (`top_stop_frame`,
+  `top_stop_shed`, `top_stop_held`) pass: DRAINED rises within 10 cycles of the last record and
+  STOPPED about 4,090 cycles later, and none of them reaches a state where a SHED summary is
+  all that waits.
 - A spectrum lost because ingest's descriptor queue (2 x MAX_BEAMS entries) is full is
-  counted as dropped but its slot is not dead-filled.
+  counted as dropped but its slot is not dead-filled. `top_desc_loss` fails on it.
 - The back end spends 1,181.5 cycles per round of 1,024 samples, because carry loads and
   stores do not overlap the run.
 - The full-load run measures passes 1 to 3 only through their first blocks; a steady state of
