@@ -198,6 +198,16 @@ accepted by the sink. A test fails if
 Every block must then be accounted for by its own summary or by exactly one
 SHED summary, as in the other tests.
 
+We hold DRAINED low until the last record also while the jobs of the blocks
+that STOP closed still wait for the writer's last response. The
+specification defines DRAINED by queued and running jobs and waiting
+records, and does not name these jobs.
+
+``top_stop_shed`` does not reach the state where a SHED summary is all that
+waits. The design sends a waiting SHED summary right after the next job
+group, and STOP releases the jobs of the blocks it closes, which always come
+later.
+
 Random tests
 ------------
 
