@@ -1,5 +1,6 @@
 #!/bin/sh
-# Counts test results; a test without a PASS file fails, a known issue is reported but not fatal.
+# A test without a PASS result fails the count unless a line of the known-issues file starts with
+# its name.
 dir=$1
 known=$2
 shift 2
@@ -11,7 +12,7 @@ for t in "$@"; do
     pass=$((pass + 1))
   else
     fail=$((fail + 1))
-    if grep -qx "$t" "$known" 2>/dev/null; then
+    if awk -v name="$t" '$1 == name { found = 1 } END { exit !found }' "$known" 2>/dev/null; then
       echo "known issue: $t failed"
     else
       echo "FAILED: $t"
