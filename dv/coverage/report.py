@@ -149,6 +149,34 @@ def unmeasured_reason(name, obj_dir):
     return ""
 
 
+# Cover points that no test reaches yet, one label and its reason a line
+def read_known_unmet(path, labels):
+    listed = {}
+    errors = []
+    if not path:
+        return listed, errors
+    if not os.path.exists(path):
+        errors.append(f"known-unmet file {path} is missing")
+        return listed, errors
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 1)
+            where = f"{path}:{number}"
+            label = parts[0]
+            if len(parts) < 2 or not parts[1].strip():
+                errors.append(f"{where}: {label} listed without a reason")
+            elif label not in labels:
+                errors.append(f"{where}: {label} is no cover point of the test plan")
+            elif label in listed:
+                errors.append(f"{where}: {label} listed twice")
+            else:
+                listed[label] = parts[1].strip()
+    return listed, errors
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -169,6 +197,7 @@ def main():
     parser.add_argument("--points", required=True)
     parser.add_argument("--results", required=True)
     parser.add_argument("--known", required=True)
+    parser.add_argument("--known-unmet", default="")
     parser.add_argument("--tests", default="")
     parser.add_argument("--unknown", default="")
     parser.add_argument("--no-rtl", default="")
@@ -328,13 +357,29 @@ def main():
     with open(args.points, encoding="utf-8") as handle:
         labels = COVER_LABEL.findall(handle.read())
     unmet = [label for label in labels if covers.get(label, 0) == 0]
+    listed, errors = read_known_unmet(args.known_unmet, labels)
+    failures.extend(errors)
     print()
-    print(f"== cover points: {len(labels) - len(unmet)} of {len(labels)} hit")
+    print(f"== cover points: {len(labels) - len(unmet)} of {len(labels)} hit, "
+          f"{len(listed)} listed as known unmet")
     for label in labels:
         count = covers.get(label, 0)
-        print(f"  {label:40} {count if count else 'UNMET'}")
-    for label in unmet:
-        failures.append(f"cover point {label} unmet")
+        if count:
+            state = str(count) + (" (listed as known unmet)" if label in listed else "")
+        else:
+            state = "UNMET" + (" (known issue)" if label in listed else "")
+        print(f"  {label:40} {state}")
+    # A listed point that is met fails too, so that the list stays true.
+    for label in labels:
+        if covers.get(label, 0) == 0 and label not in listed:
+            failures.append(f"cover point {label} unmet")
+        elif covers.get(label, 0) and label in listed:
+            failures.append(f"cover point {label} is met but listed as known unmet")
+    if listed:
+        print()
+        print("== known unmet cover points")
+        for label, reason in listed.items():
+            print(f"  {label}: {reason}")
 
     if args.detail:
         with open(args.detail, "w", encoding="utf-8") as handle:
