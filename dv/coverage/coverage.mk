@@ -7,20 +7,26 @@ COV_TOP_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 COV_DIR ?= $(BUILD)/coverage
 COV_JOBS ?= $(shell nproc 2> /dev/null || echo 4)
 COV_BUILD_JOBS ?= 4
+# The top-level testbench compiles from about 145 C++ files and its build starts the longest
+# chain of runs, so it gets more compiler jobs.
+COV_BUILD_JOBS.tb_top ?= 8
 # Code instrumented for coverage is several times larger, and -O1 compiles it in about half the
 # time of the default -Os. The ingest testbench compiles into one coroutine of about 130,000
 # lines that takes half an hour at -O1 on a loaded machine and one minute at -O0, and its runs
 # last seconds, so it is built at -O0.
 COV_OPT_FAST ?= -O1
 COV_OPT_FAST.tb_ingest ?= -O0
-# Tops of the slowest builds, started first
-COV_SLOW_TOPS ?= tb_ingest tb_top
+# Tops of the slowest builds, slowest first
+COV_SLOW_TOPS ?= tb_top tb_tree2 tb_ingest tb_tree1 tb_back
 COV_RUN_TIMEOUT ?= 3600
 COV_EXCLUSIONS ?= dv/coverage/exclusions.txt
+COV_KNOWN_UNMET ?= dv/coverage/known_unmet.txt
 COV_POINTS := dv/coverage/izs_cover.sv
 COV_REPORT := dv/coverage/report.py
 COV_CONFIG := dv/coverage/coverage.vlt
 COV_FLAGS := --coverage-line --coverage-user $(COV_CONFIG)
+# Each build and run records its CPU seconds beside its log.
+COV_TIMER ?= /usr/bin/time
 
 # TEST TABLE
 # The test fragments are read a second time with a sim_test that only records the file list,
@@ -68,9 +74,9 @@ COV_NO_RTL := $(foreach test,$(filter-out $(COV_UNKNOWN),$(COV_TESTS)),\
 COV_KNOWN := $(filter-out $(COV_UNKNOWN) $(COV_NO_RTL),$(COV_TESTS))
 COV_GROUPS := $(sort $(foreach test,$(COV_KNOWN),$(call cov_group,$(test))))
 
-# Tests of the slowest builds start first, then the others from the end of TESTS, where the
-# top-level tests stand.
-cov_slow = $(foreach test,$(1),$(if $(filter $(COV_TOP.$(test)),$(COV_SLOW_TOPS)),$(test)))
+# Tests of the slowest builds start first, in the order of COV_SLOW_TOPS, then the others from
+# the end of TESTS.
+cov_slow = $(foreach top,$(COV_SLOW_TOPS),$(foreach test,$(1),$(if $(filter $(COV_TOP.$(test)),$(top)),$(test))))
 COV_ORDER := $(call cov_slow,$(COV_KNOWN)) \
   $(call cov_reverse,$(filter-out $(call cov_slow,$(COV_KNOWN)),$(COV_KNOWN)))
 
@@ -81,13 +87,15 @@ define cov_build_rule
 cov-build-$(1):
 	@mkdir -p $(COV_DIR)/obj/$(1) $(COV_DIR)/logs
 	@start=$$$$(date +%s); \
-	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL verilator --binary --timing --assert -Wno-fatal \
-	  --x-initial unique $(COV_FLAGS) --build-jobs $(COV_BUILD_JOBS) \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(COV_TIMER) -f '%U %S' -o $(COV_DIR)/logs/build.$(1).cpu \
+	  verilator --binary --timing --assert -Wno-fatal \
+	  --x-initial unique $(COV_FLAGS) --build-jobs $(or $(COV_BUILD_JOBS.$(3)),$(COV_BUILD_JOBS)) \
 	  -MAKEFLAGS OPT_FAST=$(or $(COV_OPT_FAST.$(3)),$(COV_OPT_FAST)) -f $(2) $(if $(call cov_has_bound,$(2)),$(COV_POINTS)) \
 	  --top-module $(3) -Mdir $(COV_DIR)/obj/$(1) -o sim $(VERILATOR_OPTIONS) \
 	  > $(COV_DIR)/logs/build.$(1).log 2>&1 || \
 	  { echo "FAIL build $(1) ($(COV_DIR)/logs/build.$(1).log)"; exit 1; }; \
-	echo "built $(1) in $$$$(($$$$(date +%s) - start)) s"
+	echo "built $(1) in $$$$(($$$$(date +%s) - start)) s, $$$$(awk '{ printf "%d", $$$$1 + $$$$2 }' \
+	  $(COV_DIR)/logs/build.$(1).cpu) s of CPU"
 endef
 
 # A run passes only with exit status 0, a line starting "TEST PASSED" and a coverage file.
@@ -97,13 +105,15 @@ cov-run-$(1): cov-build-$(2)
 	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/results $(COV_DIR)/logs
 	@rm -f $(COV_DIR)/dat/$(1).dat
 	@start=$$$$(date +%s); \
-	timeout $(COV_RUN_TIMEOUT) $(COV_DIR)/obj/$(2)/sim +verilator+seed+$(SEED) \
+	$(COV_TIMER) -f '%U %S' -o $(COV_DIR)/logs/$(1).cpu \
+	  timeout $(COV_RUN_TIMEOUT) $(COV_DIR)/obj/$(2)/sim +verilator+seed+$(SEED) \
 	  +verilator+rand+reset+2 +verilator+coverage+file+$(COV_DIR)/dat/$(1).dat \
 	  +SEED=$(SEED) +BEAMS=$(BEAMS) $(COV_ARGS.$(1)) > $(COV_DIR)/logs/$(1).log 2>&1; rc=$$$$?; \
 	if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' $(COV_DIR)/logs/$(1).log && \
 	  [ -f $(COV_DIR)/dat/$(1).dat ]; then \
 	  echo PASS > $(COV_DIR)/results/$(1).result; \
-	  echo "PASS $(1) in $$$$(($$$$(date +%s) - start)) s"; \
+	  echo "PASS $(1) in $$$$(($$$$(date +%s) - start)) s, $$$$(awk '{ printf "%d", $$$$1 + $$$$2 }' \
+	    $(COV_DIR)/logs/$(1).cpu) s of CPU"; \
 	else \
 	  echo "FAIL rc $$$$rc" > $(COV_DIR)/results/$(1).result; rm -f $(COV_DIR)/dat/$(1).dat; \
 	  echo "FAIL $(1) (rc $$$$rc, $(COV_DIR)/logs/$(1).log)"; \
@@ -120,9 +130,12 @@ $(foreach test,$(COV_KNOWN),$(eval $(call cov_run_rule,$(test),$(call cov_group,
 cov-runs: $(addprefix cov-run-,$(COV_ORDER))
 
 # Only passing runs are merged. The report fails on a failed or missing run that is not a known
-# issue, on a total below the target, on a bad exclusion and on an unmet cover point.
+# issue, on a total below the target, on a bad exclusion, on an unmet cover point that
+# known_unmet.txt does not list, and on a listed point that is met.
 coverage:
-	@command -v verilator_coverage > /dev/null || { echo "missing tool: verilator_coverage"; exit 1; }
+	@for tool in verilator verilator_coverage $(COV_TIMER); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
 	@start=$$(date +%s); \
 	rm -rf $(COV_DIR)/dat $(COV_DIR)/results $(COV_DIR)/logs $(COV_DIR)/annotated; \
 	mkdir -p $(COV_DIR)/results; \
@@ -139,12 +152,15 @@ coverage:
 	  rm -f $(COV_DIR)/merged.dat; \
 	fi; \
 	python3 $(COV_REPORT) --dat $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
-	  --points $(COV_POINTS) --results $(COV_DIR)/results --known dv/known_issues.txt \
+	  --points $(COV_POINTS) --known-unmet $(COV_KNOWN_UNMET) \
+	  --results $(COV_DIR)/results --known dv/known_issues.txt \
 	  --tests "$(COV_KNOWN)" --unknown "$(COV_UNKNOWN)" --no-rtl "$(COV_NO_RTL)" \
 	  --obj-dir $(COV_DIR)/obj --detail $(COV_DIR)/uncovered.txt \
 	  > $(COV_DIR)/report.txt || status=1; \
 	cat $(COV_DIR)/report.txt; \
-	echo "coverage: wall time $$(($$(date +%s) - start)) s"; \
+	echo "coverage: wall time $$(($$(date +%s) - start)) s, CPU $$(cat $(COV_DIR)/logs/build.*.cpu 2> /dev/null | \
+	  awk '{ sum += $$1 + $$2 } END { printf "%d", sum }') s in builds and $$(cat $(COV_DIR)/logs/*.cpu \
+	  2> /dev/null | awk '{ sum += $$1 + $$2 } END { printf "%d", sum }') s in all"; \
 	exit $$status
 
 endif
