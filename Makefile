@@ -25,15 +25,19 @@ include tools/flow.mk
 -include formal/formal.mk
 -include tools/pd.mk
 
-# Every test also builds under Verilator (vtest-NAME), which measures coverage. Options of the
-# house simulator are dropped, plusargs kept.
+# Every test also builds under Verilator (vtest-NAME). Options of the house simulator are
+# dropped, plusargs kept. Tests of one file list and top share a build folder, and Verilator
+# skips a build whose sources and options are unchanged, so make vtest builds each testbench
+# once. Coverage has its own builds (dv/coverage/coverage.mk).
+vtest_dir = $(BUILD)/vlt/$(subst /,.,$(basename $(1))).$(2)
+
 define sim_test_hook
 vtest-$(1):
-	@mkdir -p $(BUILD)/vlt/$(1) $(BUILD)/logs
+	@mkdir -p $(call vtest_dir,$(2),$(3)) $(BUILD)/logs
 	@verilator --binary --timing --assert -Wno-fatal --x-initial unique -f $(2) --top-module $(3) \
-	  -Mdir $(BUILD)/vlt/$(1) -o sim $(VERILATOR_OPTIONS) > $(BUILD)/logs/$(1).vlt.build.log 2>&1 || \
+	  -Mdir $(call vtest_dir,$(2),$(3)) -o sim $(VERILATOR_OPTIONS) > $(BUILD)/logs/$(1).vlt.build.log 2>&1 || \
 	  { echo "FAIL $(1) (Verilator build, $(BUILD)/logs/$(1).vlt.build.log)"; exit 1; }
-	@$(BUILD)/vlt/$(1)/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED) +BEAMS=$(BEAMS) \
+	@$(call vtest_dir,$(2),$(3))/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED) +BEAMS=$(BEAMS) \
 	  $(filter +%,$(4)) > $(BUILD)/logs/$(1).vlt.log 2>&1; rc=$$$$?; \
 	if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/logs/$(1).vlt.log; then \
 	  echo "PASS $(1) (Verilator)"; \
