@@ -131,17 +131,19 @@ cov-runs: $(addprefix cov-run-,$(COV_ORDER))
 
 # Only passing runs are merged. The report fails on a failed or missing run that is not a known
 # issue, on a total below the target, on a bad exclusion, on an unmet cover point that
-# known_unmet.txt does not list, and on a listed point that is met.
+# known_unmet.txt does not list, and on a listed point that is met. The runs stand on a recipe
+# line of their own, because make -n still runs a line that holds the recursive make.
 coverage:
 	@for tool in verilator verilator_coverage $(COV_TIMER); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
-	@start=$$(date +%s); \
-	rm -rf $(COV_DIR)/dat $(COV_DIR)/results $(COV_DIR)/logs $(COV_DIR)/annotated; \
+	@rm -rf $(COV_DIR)/dat $(COV_DIR)/results $(COV_DIR)/logs $(COV_DIR)/annotated; \
 	mkdir -p $(COV_DIR)/results; \
-	echo "coverage: $(words $(COV_KNOWN)) tests in $(words $(COV_GROUPS)) builds"; \
-	$(MAKE) --no-print-directory -f $(COV_TOP_MAKEFILE) -f $(COV_SELF) -k -j$(COV_JOBS) cov-runs \
-	  BUILD=$(BUILD) SEED=$(SEED) BEAMS=$(BEAMS) COV_TESTS="$(COV_TESTS)"; \
+	date +%s > $(COV_DIR)/start; \
+	echo "coverage: $(words $(COV_KNOWN)) tests in $(words $(COV_GROUPS)) builds"
+	@$(MAKE) --no-print-directory -f $(COV_TOP_MAKEFILE) -f $(COV_SELF) -k -j$(COV_JOBS) cov-runs \
+	  BUILD=$(BUILD) SEED=$(SEED) BEAMS=$(BEAMS) COV_TESTS="$(COV_TESTS)" || true
+	@start=$$(cat $(COV_DIR)/start); \
 	dats=$$(ls $(COV_DIR)/dat/*.dat 2> /dev/null); status=0; \
 	if [ -n "$$dats" ]; then \
 	  verilator_coverage --write $(COV_DIR)/merged.dat $$dats > $(COV_DIR)/merge.log 2>&1 && \
