@@ -53,10 +53,16 @@ def brute_force_snr(data, sweep, dm, start, width):
     return (series[on].sum() - width * mean) / (sigma * np.sqrt(width))
 
 
-def add_pulse(field, sweep, dm, start, width, amplitude):
+def add_pulse(field, sweep, dm, start, width, amplitude, clip=False):
     lag = channel_lag(sweep, dm)
+    channels = np.arange(CHANNELS)
     for offset in range(width):
-        field[start - lag + offset, np.arange(CHANNELS)] += amplitude
+        at = start - lag + offset
+        if clip:
+            inside = (at >= 0) & (at < field.shape[0])
+            field[at[inside], channels[inside]] += amplitude
+        else:
+            field[at, channels] += amplitude
 
 
 def pass_phase(beam, pas):
@@ -67,66 +73,90 @@ def block_offset(beam, pas):
     return pass_phase(beam, pas) << (10 - pas)
 
 
-def pass_samples(frames, beam, pas):
-    """Number of complete pass-p samples of a beam in the run."""
-    scale = 1 << pas
-    return max(0, (frames - pass_phase(beam, pas)) // scale)
+def width_deck(seed, pas, per_width, part, parts):
+    """Width indices of one part of a pass: the pass's shuffled deck cut into equal parts."""
+    deck = np.random.default_rng([seed, pas]).permutation(np.repeat(np.arange(WIDTHS), per_width))
+    bounds = np.linspace(0, len(deck), parts + 1).round().astype(int)
+    return [int(i) for i in deck[bounds[part]:bounds[part + 1]]]
 
 
-def place_pulses(rng, args, frames):
-    """Pulses on one timeline per beam, each clear of the baseline window of the next.
+def place_pulses(rng, args, deck):
+    """Pulses of one pass on one timeline per beam, dealt to the beams in turn.
 
     A pulse starts at least the previous pulse's width, their DM difference and
     --isolation samples of its own pass after the previous one ends, so the earlier
-    pulse's energy stays out of the later one's detrend window. Each pass deals its
-    nine widths out evenly.
+    pulse's energy stays out of the later one's detrend window.
     """
+    pas = args.pass_index
+    scale = 1 << pas
     pulses = []
-    decks = {p: [] for p in args.passes}
-    for beam in range(args.beams):
-        previous = None
-        for _ in range(10000):
-            pas = args.passes[int(rng.integers(0, len(args.passes)))]
-            if not decks[pas]:
-                decks[pas] = list(rng.permutation(WIDTHS))
-            scale = 1 << pas
-            phi = pass_phase(beam, pas)
-            width = (1 << int(decks[pas][-1])) * scale
-            trial = rng.uniform(0 if pas == 0 else 512, MAX_TRIAL)
-            dm = trial * scale
-            earliest = (int(np.ceil(trial)) + args.warmup) * scale + phi
-            if previous is not None:
-                earliest = max(earliest, previous["start"] + previous["width"]
-                               + int(np.ceil(abs(dm - previous["dm"]))) + args.isolation * scale)
-            # random place on the pass's sample grid
-            k = -(-(earliest - phi) // scale) + int(rng.integers(0, 256))
-            start = k * scale + phi
-            if start + width + 64 * scale > frames:
-                if previous is None or start > frames:
-                    break
-                continue
-            decks[pas].pop()
-            previous = {
-                "beam": beam,
-                "pass": pas,
-                "width_index": int(np.log2(width // scale)),
-                "width": width,
-                "start": start,
-                "dm": dm,
-                "block": (k + block_offset(beam, pas)) >> 10,
-            }
-            pulses.append(previous)
+    previous = [None] * args.beams
+    for number, width_index in enumerate(deck):
+        beam = number % args.beams
+        phi = pass_phase(beam, pas)
+        width = (1 << width_index) * scale
+        trial = rng.uniform(0 if pas == 0 else 512, MAX_TRIAL)
+        dm = trial * scale
+        earliest = (int(np.ceil(trial)) + args.warmup) * scale + phi
+        last = previous[beam]
+        if last is not None:
+            earliest = max(earliest, last["start"] + last["width"]
+                           + int(np.ceil(abs(dm - last["dm"]))) + args.isolation * scale)
+        # random place on the pass's sample grid
+        k = -(-(earliest - phi) // scale) + int(rng.integers(0, 256))
+        previous[beam] = {
+            "beam": beam,
+            "pass": pas,
+            "width_index": width_index,
+            "width": width,
+            "start": k * scale + phi,
+            "dm": dm,
+            "block": (k + block_offset(beam, pas)) >> 10,
+        }
+        pulses.append(previous[beam])
     return pulses
+
+
+def noise_block(args, beam, block):
+    """Noise of one native block of one beam, drawn from its own generator."""
+    rng = np.random.default_rng([args.seed, 7919, beam, block])
+    return rng.standard_normal((BLOCK, CHANNELS), dtype=np.float32) * args.sigma + args.mean
+
+
+def footprint(pulse):
+    """Frames that hold some of the pulse's energy."""
+    return pulse["start"] - int(np.ceil(pulse["dm"])) - 1, pulse["start"] + pulse["width"]
+
+
+def window_noise(args, beam, first, last):
+    """Noise of the whole blocks that hold frames first to last - 1 of a beam."""
+    blocks = range(first // BLOCK, (last - 1) // BLOCK + 1)
+    return np.concatenate([noise_block(args, beam, j) for j in blocks])
+
+
+def window(args, sweep, pulses, beam, first, last, noise=None):
+    """8-bit spectra of frames first to last - 1 of a beam, with every pulse that reaches them."""
+    noise = window_noise(args, beam, first, last) if noise is None else noise.copy()
+    base = first // BLOCK * BLOCK
+    for pulse in pulses:
+        low, high = footprint(pulse)
+        if pulse["beam"] == beam and high > base and low < base + len(noise):
+            add_pulse(noise, sweep, pulse["dm"], pulse["start"] - base, pulse["width"], pulse["amp"],
+                      clip=True)
+    data = np.clip(np.rint(noise), 0, 255).astype(np.uint8)
+    return data[first - base:last - base]
 
 
 def main():
     parser = argparse.ArgumentParser(
-        description="Writes stim.hdr, stim.bin and truth.csv of the accuracy run into --out.")
+        description="Writes stim.hdr, stim.bin and truth.csv of one accuracy run into --out.")
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--beams", type=int, default=1)
-    parser.add_argument("--blocks", type=int, default=8, help="native blocks of input")
-    parser.add_argument("--passes", default="0", help="enabled passes, for example 0123")
+    parser.add_argument("--beams", type=int, default=8)
+    parser.add_argument("--pass", dest="pass_index", type=int, default=0, choices=range(4))
+    parser.add_argument("--per-width", type=int, default=7, help="pulses of each width in the pass")
+    parser.add_argument("--part", type=int, default=0, help="part of the pass held by this run")
+    parser.add_argument("--parts", type=int, default=1, help="runs the pass is split into")
     parser.add_argument("--isolation", type=int, default=4000,
                         help="pass samples between a pulse and the end of the one before")
     parser.add_argument("--warmup", type=int, default=2304,
@@ -137,57 +167,76 @@ def main():
     parser.add_argument("--f-bottom", type=float, default=1000.0, help="MHz, channel 767")
     parser.add_argument("--snr", type=float, default=10.0)
     parser.add_argument("--snr-thr", type=float, default=8.0)
+    parser.add_argument("--no-pulses", action="store_true",
+                        help="write the same noise without the pulses, for the baseline check")
     args = parser.parse_args()
-    args.passes = sorted({int(c) for c in args.passes})
+    if not 0 <= args.part < args.parts:
+        sys.exit("gen_pulses: --part must lie in 0 to --parts - 1")
 
-    rng = np.random.default_rng(args.seed)
-    frames = args.blocks * BLOCK
+    pas = args.pass_index
+    scale = 1 << pas
     sweep = channel_sweep(args.f_top, args.f_bottom)
     remap = remap_table(sweep)
-
-    pulses = place_pulses(rng, args, frames)
+    deck = width_deck(args.seed, pas, args.per_width, args.part, args.parts)
+    rng = np.random.default_rng([args.seed, pas, args.part])
+    pulses = place_pulses(rng, args, deck)
     if not pulses:
-        sys.exit("gen_pulses: no pulse fits; give more blocks or a shorter warm-up")
-
-    # NOISE
-    noise = [rng.normal(args.mean, args.sigma, size=(frames, CHANNELS)).astype(np.float32)
-             for _ in range(args.beams)]
-    field = [np.zeros((frames, CHANNELS), dtype=np.float32) for _ in range(args.beams)]
+        sys.exit("gen_pulses: this part holds no pulse")
+    # Noise of every run differs, so the seed of the noise takes the pass and part too.
+    args.seed = args.seed * 64 + pas * 16 + args.part
+    end = max(p["start"] + p["width"] for p in pulses) + 256 * scale
+    frames = -(-end // BLOCK) * BLOCK
+    pulses.sort(key=lambda q: (q["beam"], q["start"]))
 
     # AMPLITUDES
     # Scale each pulse by the secant method on its measured S/N, since quantization and
-    # the noise under the pulse make the S/N only roughly linear in the amplitude.
+    # the noise under the pulse make the S/N only roughly linear in the amplitude. The
+    # S/N is measured on the frames around the pulse, with its neighbours in place.
     for pulse in pulses:
         pulse["amp"] = args.snr * args.sigma / np.sqrt(CHANNELS * pulse["width"])
-        pulse["prev"] = (0.0, None)
-    for step in range(8):
-        for beam in range(args.beams):
-            field[beam][:] = 0.0
-        for pulse in pulses:
-            add_pulse(field[pulse["beam"]], sweep, pulse["dm"], pulse["start"], pulse["width"], pulse["amp"])
-        data = [np.clip(np.rint(noise[b] + field[b]), 0, 255).astype(np.uint8) for b in range(args.beams)]
+        if args.no_pulses:
+            pulse["amp"] = 0.0
+            pulse["snr"] = 0.0
+    for sweep_number in range(0 if args.no_pulses else 3):
         worst = 0.0
         for pulse in pulses:
-            snr = brute_force_snr(data[pulse["beam"]], sweep, pulse["dm"], pulse["start"], pulse["width"])
-            pulse["snr"] = snr
-            worst = max(worst, abs(snr - args.snr))
-            amp_prev, snr_prev = pulse["prev"]
-            pulse["prev"] = (pulse["amp"], snr)
-            if snr_prev is not None and abs(snr - snr_prev) > 1e-6:
-                pulse["amp"] += (args.snr - snr) * (pulse["amp"] - amp_prev) / (snr - snr_prev)
-            else:
-                pulse["amp"] *= args.snr / max(snr, 1.0)
-        print(f"gen_pulses: step {step}, largest S/N error {worst:.3f}")
+            reach = max(4096, 4 * pulse["width"])
+            lag_max = int(channel_lag(sweep, pulse["dm"]).max())
+            first = max(0, pulse["start"] - reach - lag_max)
+            last = min(frames, pulse["start"] + pulse["width"] + reach)
+            previous = None
+            noise = window_noise(args, pulse["beam"], first, last)
+            for step in range(8):
+                data = window(args, sweep, pulses, pulse["beam"], first, last, noise)
+                snr = brute_force_snr(data, sweep, pulse["dm"], pulse["start"] - first, pulse["width"])
+                pulse["snr"] = snr
+                if abs(snr - args.snr) < 0.02:
+                    break
+                amp = pulse["amp"]
+                if previous is not None and abs(snr - previous[1]) > 1e-6:
+                    pulse["amp"] += (args.snr - snr) * (amp - previous[0]) / (snr - previous[1])
+                else:
+                    pulse["amp"] *= args.snr / max(snr, 1.0)
+                previous = (amp, snr)
+        # S/N of every pulse with all amplitudes final
+        for pulse in pulses:
+            reach = max(4096, 4 * pulse["width"])
+            first = max(0, pulse["start"] - reach - int(channel_lag(sweep, pulse["dm"]).max()))
+            last = min(frames, pulse["start"] + pulse["width"] + reach)
+            data = window(args, sweep, pulses, pulse["beam"], first, last)
+            pulse["snr"] = brute_force_snr(data, sweep, pulse["dm"], pulse["start"] - first, pulse["width"])
+            worst = max(worst, abs(pulse["snr"] - args.snr))
+        print(f"gen_pulses: sweep {sweep_number}, largest S/N error {worst:.3f}")
         if worst < 0.05:
             break
     else:
-        sys.exit("gen_pulses: pulse amplitudes did not settle")
+        if not args.no_pulses:
+            sys.exit("gen_pulses: pulse amplitudes did not settle")
 
     # OUTPUT
     os.makedirs(args.out, exist_ok=True)
-    pass_en = sum(1 << p for p in args.passes)
     with open(os.path.join(args.out, "stim.hdr"), "w") as hdr:
-        hdr.write(f"beams {args.beams}\npass_en {pass_en}\n")
+        hdr.write(f"beams {args.beams}\npass_en {1 << pas}\n")
         hdr.write(f"snr_thr {int(round(args.snr_thr * 256))}\nframes {frames}\nremap\n")
         for base in range(0, CHANNELS, 16):
             hdr.write(" ".join(str(r) for r in remap[base:base + 16]) + "\n")
@@ -199,22 +248,23 @@ def main():
     # Each 16-byte beat is stored last channel first, so that a 128-bit read of it puts
     # channel 16n + i in byte i.
     with open(os.path.join(args.out, "stim.bin"), "wb") as spectra:
-        for base in range(0, frames, 256):
-            chunk = np.stack([d[base:base + 256] for d in data], axis=1)
-            beats = chunk.reshape(chunk.shape[0], args.beams, BEATS, 16)[..., ::-1]
+        for base in range(0, frames, BLOCK):
+            chunk = np.stack([window(args, sweep, pulses, b, base, base + BLOCK) for b in range(args.beams)],
+                             axis=1)
+            beats = chunk.reshape(BLOCK, args.beams, BEATS, 16)[..., ::-1]
             spectra.write(np.ascontiguousarray(beats).tobytes())
 
     with open(os.path.join(args.out, "truth.csv"), "w", newline="") as table:
         writer = csv.writer(table)
         writer.writerow(["pulse", "beam", "pass", "width_index", "width", "start", "dm", "trial",
                          "block", "snr", "amplitude"])
-        for number, p in enumerate(sorted(pulses, key=lambda q: (q["beam"], q["start"]))):
+        for number, p in enumerate(pulses):
             writer.writerow([number, p["beam"], p["pass"], p["width_index"], p["width"], p["start"],
-                             f"{p['dm']:.3f}", f"{p['dm'] / (1 << p['pass']):.3f}", p["block"],
+                             f"{p['dm']:.3f}", f"{p['dm'] / scale:.3f}", p["block"],
                              f"{p['snr']:.3f}", f"{p['amp']:.5f}"])
 
-    print(f"gen_pulses: {args.beams} beam(s), {frames} frames, passes "
-          f"{''.join(map(str, args.passes))}, {len(pulses)} pulses in {args.out}")
+    print(f"gen_pulses: {args.beams} beam(s), {frames} frames, pass {pas} part {args.part} of "
+          f"{args.parts}, {len(pulses)} pulses in {args.out}")
 
 
 if __name__ == "__main__":

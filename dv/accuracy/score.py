@@ -101,22 +101,27 @@ def score(pulses, candidates):
 
 def table(title, pulses, key, labels):
     print(f"\n{title}")
-    print(f"  {'':12s} {'pulses':>6s} {'found':>6s} {'in band':>8s} {'recovered':>9s} "
-          f"{'median S/N ratio':>16s}")
+    print(f"  {'':12s} {'pulses':>6s} {'RTL':>4s} {'model':>5s} {'found':>6s} {'in band':>8s} {'recovered':>9s} "
+          f"{'S/N ratio: median':>18s} {'min':>6s} {'max':>6s}")
     for label in labels:
         group = [p for p in pulses if key(p) == label]
         if not group:
             continue
         found = [p for p in group if p["cand"]]
         good = sum(p["good"] for p in group)
-        median = f"{np.median([p['ratio'] for p in found]):16.3f}" if found else f"{'-':>16s}"
-        print(f"  {str(label):12s} {len(group):6d} {len(found):6d} {good:8d} "
-              f"{100.0 * good / len(group):8.1f}% {median}")
+        rtl = sum(p["source"] == "RTL" for p in group)
+        if found:
+            ratios = [p["ratio"] for p in found]
+            spread = f"{np.median(ratios):18.3f} {min(ratios):6.3f} {max(ratios):6.3f}"
+        else:
+            spread = f"{'-':>18s} {'-':>6s} {'-':>6s}"
+        print(f"  {str(label):12s} {len(group):6d} {rtl:4d} {len(group) - rtl:5d} {len(found):6d} {good:8d} "
+              f"{100.0 * good / len(group):8.1f}% {spread}")
 
 
 def describe_miss(pulse, candidates):
     scale = 1 << pulse["pass"]
-    where = (f"pulse {pulse['pulse']:4d} run {pulse['run']} beam {pulse['beam']} pass {pulse['pass']} "
+    where = (f"pulse {pulse['pulse']:3d} run {pulse['run']} ({pulse['source']}) beam {pulse['beam']} pass {pulse['pass']} "
              f"w {pulse['width'] // scale:3d} start {pulse['start']:7d} trial {pulse['dm'] / scale:7.1f} "
              f"block {pulse['block']:3d} NumPy S/N {pulse['snr']:5.2f}")
     if pulse["cand"]:
@@ -132,49 +137,61 @@ def describe_miss(pulse, candidates):
             f"w {1 << best['width_index']} sample {best['sample']} S/N {best['snr']:.2f}")
 
 
-def raw_candidates(path):
+def raw_records(path):
     with open(path) as lines:
-        return Counter(parts[1] for parts in (line.split() for line in lines) if not int(parts[1], 16) & 1)
+        return Counter(parts[1] for parts in (line.split() for line in lines))
 
 
-def compare_predicted(runs):
-    """Candidate records of the design against those of the specified algorithm in NumPy."""
-    print("\nAgainst the specified algorithm (NumPy model of the same stimulus, information only):")
-    for run in runs:
-        path = os.path.join(run, "predicted", "records.txt")
-        if not os.path.exists(path):
-            print(f"  {run}: no prediction")
-            continue
-        design = raw_candidates(os.path.join(run, "records.txt"))
-        expected = raw_candidates(path)
-        same = sum((design & expected).values())
-        print(f"  {run}: {same} identical candidate records, {sum(design.values()) - same} only from the "
-              f"design, {sum(expected.values()) - same} only predicted")
+def compare_model(args):
+    """Every record of each RTL run against the reference model's records of the same stimulus."""
+    same = True
+    print("\nRTL runs against the reference model on the same stimulus (all records, summaries included):")
+    for run in args.rtl:
+        design = raw_records(os.path.join(args.dir, run, "records.txt"))
+        model = raw_records(os.path.join(args.dir, run, "model", "records.txt"))
+        both = sum((design & model).values())
+        print(f"  {run}: {both} identical records, {sum(design.values()) - both} only from the RTL, "
+              f"{sum(model.values()) - both} only from the model")
+        same &= design == model
+    return same
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Scores the accuracy run against its truth table.")
-    parser.add_argument("runs", nargs="+", help="run folders with truth.csv, records.txt, counters.txt")
+    parser = argparse.ArgumentParser(description="Scores the accuracy runs against their truth tables.")
+    parser.add_argument("--dir", required=True, help="folder of the runs")
+    parser.add_argument("--rtl", default="", help="runs whose RTL records stand in the score")
+    parser.add_argument("runs", nargs="+", help="run names; each folder holds truth.csv, the RTL's "
+                        "records.txt and counters.txt, and the model's in model/")
     args = parser.parse_args()
+    args.rtl = [run for run in args.rtl.split() if run in args.runs]
 
     pulses, candidates, summaries = [], [], []
     counters = defaultdict(int)
+    dropped = []
     try:
         for run in args.runs:
-            truth = read_truth(os.path.join(run, "truth.csv"))
-            found, jobs = read_records(os.path.join(run, "records.txt"))
-            with open(os.path.join(run, "counters.txt")) as lines:
+            source = "RTL" if run in args.rtl else "model"
+            folder = os.path.join(args.dir, run) if source == "RTL" else os.path.join(args.dir, run, "model")
+            truth = read_truth(os.path.join(args.dir, run, "truth.csv"))
+            found, jobs = read_records(os.path.join(folder, "records.txt"))
+            with open(os.path.join(folder, "counters.txt")) as lines:
                 for line in lines:
                     name, value = line.split()
-                    counters[name] += int(value)
+                    counters[f"{source} {name}"] += int(value)
+                    if name == "dropped" and int(value):
+                        dropped.append(f"{run}: {value} spectra dropped")
             if not jobs:
                 raise Unreadable(f"{run}: no summary record, so the run did not complete")
             for p in truth:
-                p["run"] = os.path.basename(os.path.normpath(run))
+                p["run"] = run
+                p["source"] = source
+            for c in found:
+                c["run"] = run
             score(truth, found)
             pulses += truth
             candidates += found
             summaries += jobs
+        same = compare_model(args) if args.rtl else True
     except (OSError, Unreadable, KeyError, ValueError) as error:
         print(f"ACCURACY CHECK FAILED TO RUN: {error}")
         return 2
@@ -182,11 +199,14 @@ def main():
         print("ACCURACY CHECK FAILED TO RUN: no pulse in the truth tables")
         return 2
 
-    print(f"Pulses at S/N 10 by NumPy brute-force 1/f^2 dedispersion, {len(pulses)} in "
-          f"{len(args.runs)} run(s). A pulse is recovered when a candidate of its beam has its")
-    print(f"boxcar start within max(pulse width, boxcar width) + {SMEAR} pass samples of the pulse and")
-    print(f"a trial within {SMEAR} + w/2 of the pulse's DM (w in pass samples), and the best such")
-    print(f"candidate's S/N is within {100 * SNR_BAND:.0f}% of NumPy's. Widths are in pass samples.")
+    rtl_count = sum(p["source"] == "RTL" for p in pulses)
+    print(f"\nPulses at S/N 10 by NumPy brute-force 1/f^2 dedispersion, {len(pulses)} in "
+          f"{len(args.runs)} runs: {rtl_count} scored on RTL records ({' '.join(args.rtl) or 'no run'}) and "
+          f"{len(pulses) - rtl_count} on the reference model's.")
+    print(f"A pulse is recovered when a candidate of its run and beam has its boxcar start within")
+    print(f"max(pulse width, boxcar width) + {SMEAR} pass samples of the pulse and a trial within {SMEAR} + w/2")
+    print(f"of the pulse's DM (w in pass samples), and the best such candidate's S/N is within")
+    print(f"{100 * SNR_BAND:.0f}% of NumPy's. Widths are in pass samples.")
 
     # DISTRIBUTION
     print("\nPulse distribution")
@@ -194,8 +214,10 @@ def main():
         group = [p for p in pulses if p["pass"] == pas]
         widths = Counter(p["width_index"] for p in group)
         dms = [p["dm"] for p in group]
-        print(f"  pass {pas}: {len(group)} pulses, DM {min(dms):.0f} to {max(dms):.0f} native samples, "
-              f"widths " + " ".join(f"{1 << i}:{widths[i]}" for i in range(WIDTHS)))
+        trials = [p["dm"] / (1 << pas) for p in group]
+        print(f"  pass {pas}: {len(group)} pulses in runs {', '.join(sorted({p['run'] for p in group}))}, "
+              f"DM {min(dms):.0f} to {max(dms):.0f} native samples (trials {min(trials):.0f} to "
+              f"{max(trials):.0f}), widths " + " ".join(f"{1 << i}:{widths[i]}" for i in range(WIDTHS)))
 
     table("Per width (pass samples)", pulses, lambda p: 1 << p["width_index"], [1 << i for i in range(WIDTHS)])
     table("Per pass", pulses, lambda p: p["pass"], range(4))
@@ -207,26 +229,26 @@ def main():
     print(f"\nJobs: {sum(1 for s in summaries if not s['flags'] & 4)} summaries, flags "
           + (", ".join(f"{k} {v}" for k, v in sorted(flag_counts.items())) or "none"))
     print("Counters: " + ", ".join(f"{k} {v}" for k, v in counters.items()))
-    if counters["cycles"]:
-        print("Utilization: " + ", ".join(
-            f"{name} {100.0 * counters[name] / counters['cycles']:.1f}%"
+    if counters["RTL cycles"]:
+        print("RTL utilization: " + ", ".join(
+            f"{name} {100.0 * counters['RTL ' + name] / counters['RTL cycles']:.1f}%"
             for name in ("busy_tree1", "busy_tree2", "busy_back")))
     stray = [c for c in candidates if not c.get("matched")]
-    far = [c for c in stray if all(c["beam"] != p["beam"] or abs(c["sample"] - p["start"]) > p["width"] + 9000
-                                   for p in pulses)]
+    far = [c for c in stray if all(c["run"] != p["run"] or c["beam"] != p["beam"]
+                                   or abs(c["sample"] - p["start"]) > p["width"] + 9000 for p in pulses)]
     print(f"Candidates: {len(candidates)}, {len(stray)} matched to no pulse, {len(far)} of them far from "
           f"every pulse")
     for c in sorted(far, key=lambda c: -c["snr"])[:10]:
-        print(f"  stray beam {c['beam']} pass {c['pass']} trial {c['trial']} w {1 << c['width_index']} "
+        print(f"  stray run {c['run']} beam {c['beam']} pass {c['pass']} trial {c['trial']} w {1 << c['width_index']} "
               f"sample {c['sample']} S/N {c['snr']:.2f}")
-
-    compare_predicted(args.runs)
 
     # MISSES
     misses = [p for p in pulses if not p["good"]]
     print(f"\nMisses ({len(misses)}):")
     for p in misses:
-        print("  " + describe_miss(p, candidates))
+        print("  " + describe_miss(p, [c for c in candidates if c["run"] == p["run"]]))
+    for line in dropped:
+        print(f"DROPPED SPECTRA, so the run does not measure the design: {line}")
 
     good = sum(p["good"] for p in pulses)
     found = [p for p in pulses if p["cand"]]
@@ -234,7 +256,9 @@ def main():
     print(f"\nOverall: {good} of {len(pulses)} pulses recovered with S/N within {100 * SNR_BAND:.0f}% "
           f"({100 * recovered:.1f}%, target {100 * RECOVERY_TARGET:.0f}%); {len(found)} found at any S/N; "
           f"median S/N ratio {np.median([p['ratio'] for p in found]) if found else 0:.3f}")
-    if recovered >= RECOVERY_TARGET:
+    if not same:
+        print("RTL AND MODEL RECORDS DIFFER")
+    if recovered >= RECOVERY_TARGET and same and not dropped:
         print("ACCURACY TARGET MET")
         return 0
     print("ACCURACY TARGET MISSED")

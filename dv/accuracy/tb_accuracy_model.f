@@ -1,0 +1,2 @@
+dv/model/izs_model_pkg.sv
+dv/accuracy/tb_accuracy_model.sv

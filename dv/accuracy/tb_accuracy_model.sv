@@ -1,0 +1,190 @@
+// Accuracy run on the reference model alone: the same stimulus and record files as tb_accuracy.
+module tb_accuracy_model;
+  import izs_model_pkg::*;
+
+  localparam int MAX_BEAMS = 8;
+
+  izs_model model;
+  integer records_fd;
+  integer level2_fd = 0;
+  logic [31:0] level2_tiles = 32'h8001_0001;  // tiles 0, 16 and 31
+  longint level2_count = 0;
+  longint record_count = 0;
+  longint summary_count = 0;
+  longint candidate_count = 0;
+  longint storm_count = 0;
+  longint job_count = 0;
+  int errors = 0;
+
+  // STIMULUS
+  int beams;
+  int pass_en;
+  int snr_thr;
+  longint frames;
+  int remap[Channels];
+  logic [31:0] mask[][24];
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%s", msg);
+  endfunction
+
+  function automatic void read_header(string path);
+    integer fd;
+    string key;
+    int value;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      if ($fscanf(fd, "%s", key) != 1) $fatal(1, "%s ends without 'end'", path);
+      if (key == "end") break;
+      case (key)
+        "beams": void'($fscanf(fd, "%d", beams));
+        "pass_en": void'($fscanf(fd, "%d", pass_en));
+        "snr_thr": void'($fscanf(fd, "%d", snr_thr));
+        "frames": void'($fscanf(fd, "%d", frames));
+        "remap":
+        for (int c = 0; c < Channels; c++)
+        if ($fscanf(fd, "%d", remap[c]) != 1) $fatal(1, "short REMAP in %s", path);
+        "mask": begin
+          mask = new[beams];
+          for (int b = 0; b < beams; b++)
+          for (int w = 0; w < 24; w++)
+          if ($fscanf(fd, "%h", value) != 1) $fatal(1, "short MASK in %s", path);
+          else mask[b][w] = value;
+        end
+        default: $fatal(1, "unknown key '%s' in %s", key, path);
+      endcase
+    end
+    $fclose(fd);
+    if (beams < 1 || beams > MAX_BEAMS) $fatal(1, "beam count %0d", beams);
+  endfunction
+
+  function automatic void write(bit [15:0] addr, bit [31:0] data);
+    if (model.apb_write(addr, data)) fail($sformatf("model refuses write of %h to %h", data, addr));
+  endfunction
+
+  function automatic void configure();
+    for (int c = 0; c < Channels; c++) write(RegRemap + 16'(4 * c), remap[c]);
+    for (int b = 0; b < beams; b++)
+      for (int w = 0; w < 24; w++) write(RegMask + 16'(4 * (24 * b + w)), mask[b][w]);
+    write(RegBeams, beams);
+    write(RegPassEn, pass_en);
+    write(RegSnrThr, snr_thr);
+    write(RegCmd, CmdCommit);
+    write(RegCmd, CmdRun);
+  endfunction
+
+  // LEVEL-2 CAPTURE
+  // The first eight trials of the chosen tiles, data samples only, as the RTL monitor writes them.
+  function automatic void capture_level2(izs_job job);
+    int unsigned series[32][Block];
+    if (level2_fd == 0 || !job.any_live) return;
+    for (int tile = job.first_tile(); tile < 32; tile++) begin
+      if (!level2_tiles[tile]) continue;
+      job.level2(tile, series);
+      for (int s = 0; s < Block; s++)
+        for (int r = 0; r < 8; r++)
+          if (job.data_at(32 * tile + r, Block + s)) begin
+            $fdisplay(level2_fd, "%0d %0d %0d %0d %0d %0d", job.beam, job.pass, job.m, 32 * tile + r, s,
+                      series[r][s]);
+            level2_count++;
+          end
+    end
+  endfunction
+
+  // RECORDS
+  // Jobs are evaluated as they are released, and the level-1 blocks and jobs that no later
+  // job refers to are dropped so that a long run keeps a bounded memory.
+  function automatic void drain_jobs();
+    while (model.released.size() > 0) begin
+      izs_job job = model.released.pop_front();
+      izs_stream st;
+      capture_level2(job);
+      model.evaluate(job);
+      job_count++;
+      foreach (job.records[n]) begin
+        bit [127:0] value = job.records[n].data;
+        $fdisplay(records_fd, "0 %h %0d", value, value[FlagSummary]);
+        record_count++;
+        if (value[FlagSummary]) begin
+          summary_count++;
+          if (value[FlagStorm]) storm_count++;
+        end else candidate_count++;
+      end
+      st = model.streams[job.beam][job.pass];
+      begin
+        longint old[$];
+        foreach (st.blocks[m]) if (m < job.m) old.push_back(m);
+        foreach (old[i]) st.blocks.delete(old[i]);
+      end
+      while (st.jobs.size() > 2) void'(st.jobs.pop_front());
+      job.prev = null;
+    end
+  endfunction
+
+  task automatic stream(string path);
+    integer fd;
+    byte unsigned data[Channels];
+    byte unsigned beat[16];
+    fd = $fopen(path, "rb");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    for (longint f = 0; f < frames; f++) begin
+      for (int b = 0; b < beams; b++) begin
+        for (int n = 0; n < SpecBeats; n++) begin
+          if ($fread(beat, fd) != 16) $fatal(1, "%s ends in frame %0d", path, f);
+          // a beat is stored last channel first
+          for (int i = 0; i < 16; i++) data[16*n+i] = beat[15-i];
+        end
+        model.spectrum(b, SpecBeats, data);
+      end
+      drain_jobs();
+      if (f % 8192 == 8191) $display("frame %0d, %0d records", f + 1, record_count);
+    end
+    $fclose(fd);
+  endtask
+
+  // MAIN
+  initial begin
+    string stim;
+    string out;
+    string path;
+    integer fd;
+    if (!$value$plusargs("STIM=%s", stim))
+      $fatal(1, "+STIM=<folder of stim.hdr and stim.bin> is required");
+    if (!$value$plusargs("OUT=%s", out)) out = stim;
+    read_header({stim, "/stim.hdr"});
+    records_fd = $fopen({out, "/records.txt"}, "w");
+    if (records_fd == 0) $fatal(1, "cannot write %s/records.txt", out);
+    if ($value$plusargs("L2_FILE=%s", path)) begin
+      level2_fd = $fopen(path, "w");
+      if (level2_fd == 0) $fatal(1, "cannot write %s", path);
+    end
+    void'($value$plusargs("L2_TILES=%h", level2_tiles));
+
+    model = new(MAX_BEAMS);
+    configure();
+    $display("MODEL RUN: %0d beam(s), passes %b, %0d frames", beams, pass_en[3:0], frames);
+    stream({stim, "/stim.bin"});
+    write(RegCmd, CmdStop);
+    drain_jobs();
+    $fclose(records_fd);
+
+    if (level2_fd != 0) begin
+      $fclose(level2_fd);
+      $display("level-2 capture: %0d samples written", level2_count);
+    end
+    fd = $fopen({out, "/counters.txt"}, "w");
+    $fdisplay(fd, "cand %0d", candidate_count);
+    $fdisplay(fd, "storm %0d", storm_count);
+    $fdisplay(fd, "jobs %0d", job_count);
+    $fdisplay(fd, "records %0d", record_count);
+    $fdisplay(fd, "summaries %0d", summary_count);
+    $fclose(fd);
+    $display("model: %0d jobs, %0d records, %0d candidates", job_count, record_count, candidate_count);
+    if (summary_count == 0) fail("no summary record");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+endmodule
