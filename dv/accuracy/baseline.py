@@ -131,8 +131,32 @@ def slope_sweep(rng, length):
               f"{np.sqrt(np.mean(error ** 2)):8.4f}")
 
 
-def load_l2(path):
-    """Series captured at the level-2 output of the design: beam pass block trial pos value."""
+def named(found):
+    """Adds the trial count to each group name."""
+    trials = Counter(name for name, _, _ in found)
+    return [(f"{name}, {trials[name]} trials", values, noise) for name, values, noise in found]
+
+
+def scatter(rng, count):
+    """Within-tolerance share per white-noise series against the pooled share (information)."""
+    sigma = 12.0 * np.sqrt(768) / np.sqrt(2)
+    print(f"Scatter over {count} white pass-1-like series per length (information, not judged)")
+    print(f"  {'samples':>8s} {'pooled':>8s} {'series under 99%':>17s} {'5th percentile':>15s} {'lowest':>8s}")
+    for length in (11000, 24000):
+        shares, errors = [], []
+        for _ in range(count):
+            values = np.rint(768 * 96.0 + rng.normal(0.0, sigma, length)).astype(np.int64)
+            error, _ = compare(values, sigma)
+            errors.append(error)
+            shares.append(np.mean(np.abs(error) < TOLERANCE))
+        shares = np.array(shares)
+        pooled = np.mean(np.abs(np.concatenate(errors)) < TOLERANCE)
+        print(f"  {length:8d} {100 * pooled:7.2f}% {100 * np.mean(shares < TARGET):16.1f}% "
+              f"{100 * np.percentile(shares, 5):14.2f}% {100 * shares.min():7.2f}%")
+
+
+def load_l2(path, label):
+    """Series captured at the level-2 output: beam pass block trial pos value, data samples only."""
     try:
         columns = np.loadtxt(path, dtype=np.int64, ndmin=2)
     except OSError:
@@ -147,9 +171,31 @@ def load_l2(path):
         values = rows[order, 5]
         # white-noise sigma from first differences, since the truth is not known here
         noise = np.std(np.diff(values)) / np.sqrt(2)
-        found.append((f"beam {key[0]} pass {key[1]}", values, noise))
-    trials = Counter(name for name, _, _ in found)
-    return [(f"{name}, {trials[name]} trials", values, noise) for name, values, noise in found]
+        found.append((f"{label}beam {key[0]} pass {key[1]}", values, noise))
+    return found
+
+
+def stimulus_l2(folder, tiles):
+    """The same trial series computed in NumPy from a stimulus (predict.py), data samples only."""
+    from predict import CHANNELS, decimate, read_header, read_spectra, rows_of, taylor_tree
+    config = read_header(f"{folder}/stim.hdr")
+    passes = [p for p in range(4) if config["pass_en"] >> p & 1]
+    spectra = read_spectra(f"{folder}/stim.bin", config["beams"], config["frames"])
+    found = []
+    for beam in range(config["beams"]):
+        dead = np.array([config["mask"][beam][c // 32] >> (c % 32) & 1 for c in range(CHANNELS)], dtype=bool)
+        rows, _ = rows_of(spectra[:, beam], config["remap"], dead)
+        levels = decimate(rows, beam, passes)
+        for pas in passes:
+            series = taylor_tree(levels[pas])
+            for tile in tiles:
+                if pas > 0 and tile < 16:
+                    continue
+                for trial in range(32 * tile, 32 * tile + 8):
+                    values = series[trial][trial:]
+                    noise = np.std(np.diff(values)) / np.sqrt(2)
+                    found.append((f"beam {beam} pass {pas}", values, noise))
+    return found
 
 
 def report(title, series, pure_noise):
@@ -182,13 +228,30 @@ def report(title, series, pure_noise):
     return ok
 
 
+def below_target(series):
+    """Groups whose share within tolerance is under the target, as text lines."""
+    groups = {}
+    for name, values, noise in series:
+        if len(values) > WARMUP:
+            groups.setdefault(name, []).append(compare(values, noise)[0])
+    lines = []
+    for name, errors in sorted(groups.items()):
+        within = np.mean(np.abs(np.concatenate(errors)) < TOLERANCE)
+        if within < TARGET:
+            lines.append(f"{name}: {100 * within:.2f}%")
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Baseline of the specified detrend against a running median.")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--length", type=int, default=262144)
     parser.add_argument("--seeds", type=int, default=4, help="series of each kind")
-    parser.add_argument("--l2", help="level-2 samples captured from the design")
+    parser.add_argument("--l2", nargs="+", help="level-2 captures of the accuracy runs")
+    parser.add_argument("--stim", nargs="+", help="stimulus folders, whose level-2 series NumPy computes")
+    parser.add_argument("--scatter", type=int, default=100, help="white series of each length for the scatter")
+    parser.add_argument("--groups", action="store_true", help="print every (run, beam, pass) group")
     args = parser.parse_args()
 
     print(f"Baseline target: within {TOLERANCE} sigma of scipy.ndimage.median_filter over "
@@ -197,16 +260,39 @@ def main():
     print("sigma/std is the mean robust scale over NumPy's standard deviation (Gaussian factor check).")
     ok = True
     if args.l2:
-        print("This measures the specified detrend algorithm, computed here in NumPy, on level-2")
-        print("series captured from the design. The design's own detrend output is not observed.")
-        print("Noise sigma of each captured series is taken from its first differences.")
-        ok &= report("Level-2 series from the design", load_l2(args.l2), lambda name: True)
+        print("This measures the specified detrend algorithm, computed here in NumPy, on the level-2")
+        print("series of the accuracy runs (trials 0 to 7, 512 to 519 and 992 to 999, data samples only),")
+        print("captured from the RTL or from the reference model as each run was made. The design's own")
+        print("detrend output is not observed. Noise sigma of each series comes from its first differences.")
+        series = []
+        for path in args.l2:
+            run = path.split("/")[-3] if path.endswith("model/level2.txt") else path.split("/")[-2]
+            source = "model" if path.endswith("model/level2.txt") else "RTL"
+            series += load_l2(path, f"{run} ({source}) ")
+        by_pass = [(f"pass {name.split()[-1]}", values, noise) for name, values, noise in series]
+        ok &= report("Level-2 series of the accuracy runs, by pass", named(by_pass), lambda name: True)
+        if args.groups:
+            report("By run, beam and pass", named(series), lambda name: True)
+        else:
+            low = below_target(series)
+            print(f"Groups of one run, beam and pass below {100 * TARGET:.0f}%: {len(low)} of "
+                  f"{len(set(name for name, _, _ in series))}")
+            for line in low:
+                print(f"  {line}")
+    elif args.stim:
+        print("This measures the specified detrend algorithm in NumPy on trial series that NumPy computes")
+        print("from the stimulus with the decimation and tree of predict.py (trials 0 to 7, 512 to 519 and")
+        print("992 to 999, data samples only). Noise sigma comes from first differences.")
+        for folder in args.stim:
+            ok &= report(f"NumPy level-2 series of {folder}", named(stimulus_l2(folder, (0, 16, 31))),
+                         lambda name: True)
     else:
         print("This measures the specified detrend algorithm in NumPy, not the RTL.")
         rng = np.random.default_rng(args.seed)
         ok &= report("NumPy level-2-like series", series_set(rng, args.length, args.seeds),
                      lambda name: name.startswith("white"))
         slope_sweep(rng, args.length // 2)
+        scatter(rng, args.scatter)
     print("BASELINE TARGET MET" if ok else "BASELINE TARGET MISSED")
     return 0 if ok else 1
 
