@@ -175,24 +175,44 @@ def load_l2(path, label):
     return found
 
 
+def tree_delays(trial, rows):
+    """Delay of every row in one trial of the tree convention of predict.py."""
+    if rows == 1:
+        return np.zeros(1, dtype=np.int64)
+    lower = tree_delays(trial >> 1, rows // 2)
+    return np.concatenate([lower, lower + (trial + 1) // 2])
+
+
 def stimulus_l2(folder, tiles):
-    """The same trial series computed in NumPy from a stimulus (predict.py), data samples only."""
-    from predict import CHANNELS, decimate, read_header, read_spectra, rows_of, taylor_tree
+    """The same trial series computed in NumPy from a stimulus, data samples only.
+
+    Rows and decimation come from predict.py, and each trial sums its rows at the tree's
+    delays, one beam at a time to keep the memory small.
+    """
+    from predict import BEATS, CHANNELS, ROWS, decimate, read_header, rows_of
     config = read_header(f"{folder}/stim.hdr")
+    beams, frames = config["beams"], config["frames"]
     passes = [p for p in range(4) if config["pass_en"] >> p & 1]
-    spectra = read_spectra(f"{folder}/stim.bin", config["beams"], config["frames"])
+    raw = np.memmap(f"{folder}/stim.bin", dtype=np.uint8, mode="r", shape=(frames, beams, BEATS, 16))
     found = []
-    for beam in range(config["beams"]):
+    for beam in range(beams):
+        spectra = np.ascontiguousarray(raw[:, beam, :, ::-1]).reshape(frames, CHANNELS).astype(np.int32)
         dead = np.array([config["mask"][beam][c // 32] >> (c % 32) & 1 for c in range(CHANNELS)], dtype=bool)
-        rows, _ = rows_of(spectra[:, beam], config["remap"], dead)
+        rows, _ = rows_of(spectra, config["remap"], dead)
+        del spectra
         levels = decimate(rows, beam, passes)
+        del rows
         for pas in passes:
-            series = taylor_tree(levels[pas])
+            level = levels[pas]
+            count = level.shape[0]
             for tile in tiles:
                 if pas > 0 and tile < 16:
                     continue
                 for trial in range(32 * tile, 32 * tile + 8):
-                    values = series[trial][trial:]
+                    series = np.zeros(count, dtype=np.int64)
+                    for row, delay in enumerate(tree_delays(trial, ROWS)):
+                        series[delay:] += level[:count - delay, row]
+                    values = series[trial:]
                     noise = np.std(np.diff(values)) / np.sqrt(2)
                     found.append((f"beam {beam} pass {pas}", values, noise))
     return found

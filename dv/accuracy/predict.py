@@ -44,13 +44,13 @@ def read_spectra(path, beams, frames):
 
 def rows_of(spectra, remap, dead):
     """Rows of one beam: sum of live channels per row, saturated at 1,023. Monotonic table assumed."""
-    rows = np.zeros((spectra.shape[0], ROWS), dtype=np.int64)
+    rows = np.zeros((spectra.shape[0], ROWS), dtype=np.int32)
     live = np.zeros(ROWS, dtype=bool)
     for channel in range(CHANNELS):
         if not dead[channel]:
             rows[:, remap[channel]] += spectra[:, channel]
             live[remap[channel]] = True
-    return np.minimum(rows, 1023), live
+    return np.minimum(rows, 1023, out=rows), live
 
 
 def decimate(rows, beam, passes):
