@@ -84,7 +84,18 @@ def reference(series):
     return ref
 
 
+COMPARED = {}
+
+
 def compare(series, noise_sigma):
+    """Baseline error and scale ratio of one series, kept so that a second grouping reuses them."""
+    key = (id(series), noise_sigma)
+    if key not in COMPARED:
+        COMPARED[key] = (series, compare_once(series, noise_sigma))
+    return COMPARED[key][1]
+
+
+def compare_once(series, noise_sigma):
     base, have_base, sigma, have_scale = detrend(series)
     ref = reference(series)
     keep = np.zeros(len(series), dtype=bool)
@@ -158,11 +169,12 @@ def scatter(rng, count):
 def load_l2(path, label):
     """Series captured at the level-2 output: beam pass block trial pos value, data samples only."""
     try:
-        columns = np.loadtxt(path, dtype=np.int64, ndmin=2)
+        columns = np.fromfile(path, dtype=np.int64, sep=" ")
     except OSError:
         sys.exit(f"baseline: no level-2 capture at {path}")
-    if columns.size == 0:
-        sys.exit(f"baseline: no level-2 samples in {path}")
+    if columns.size == 0 or columns.size % 6:
+        sys.exit(f"baseline: no level-2 samples, or a short line, in {path}")
+    columns = columns.reshape(-1, 6)
     found = []
     keys = columns[:, [0, 1, 3]]
     for key in np.unique(keys, axis=0):
@@ -301,8 +313,9 @@ def main():
                 print(f"  {line}")
     elif args.stim:
         print("This measures the specified detrend algorithm in NumPy on trial series that NumPy computes")
-        print("from the stimulus with the decimation and tree of predict.py (trials 0 to 7, 512 to 519 and")
-        print("992 to 999, data samples only). Noise sigma comes from first differences.")
+        print("from the stimulus with the rows and decimation of predict.py and the tree's row delays")
+        print("(trials 0 to 7, 512 to 519 and 992 to 999, data samples only). Noise sigma comes from first")
+        print("differences.")
         for folder in args.stim:
             ok &= report(f"NumPy level-2 series of {folder}", named(stimulus_l2(folder, (0, 16, 31))),
                          lambda name: True)
