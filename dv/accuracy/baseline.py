@@ -215,15 +215,15 @@ def stimulus_l2(folder, tiles):
         levels = decimate(rows, beam, passes)
         del rows
         for pas in passes:
-            level = levels[pas]
-            count = level.shape[0]
+            level = np.ascontiguousarray(levels[pas].T)
+            count = level.shape[1]
             for tile in tiles:
                 if pas > 0 and tile < 16:
                     continue
                 for trial in range(32 * tile, 32 * tile + 8):
                     series = np.zeros(count, dtype=np.int64)
                     for row, delay in enumerate(tree_delays(trial, ROWS)):
-                        series[delay:] += level[:count - delay, row]
+                        series[delay:] += level[row, :count - delay]
                     values = series[trial:]
                     noise = np.std(np.diff(values)) / np.sqrt(2)
                     found.append((f"beam {beam} pass {pas}", values, noise))
