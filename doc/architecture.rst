@@ -204,6 +204,91 @@ rate.
 Level-2 words are 20 bits. With the saturating-sum decimation a row of pass
 3 reaches 1,023, and a trial adds 1,024 rows, so 18 bits would wrap.
 
+Narrow-pulse limit of the tree
+------------------------------
+
+The tree gives each row of a trial a delay built from the binary digits of
+the trial, not the exact 1/f^2 delay of the row, and the two part by up to
+about 1.7 samples. A wide pulse hardly notices, but a width-1 pulse is
+spread over two or three samples of every trial and no boxcar gathers it
+again.
+
+We measured the loss in NumPy with ``make accuracy-narrow``
+(``dv/accuracy/narrow.py``). For a width-1 pulse at each of the 1,024
+pass-0 trials (integer DM, 768 channels remapped to 1,024 rows as in the
+accuracy run), it takes the best boxcar sum over sqrt(w) from the NumPy
+tree of ``predict.py`` over the nine widths and the trials within 8 of
+the DM. That is divided by the same pulse after brute-force dedispersion
+on the per-channel lags, which is how the accuracy run sets S/N 10, and
+by the same rows after exact per-row delays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reference
+     - Mean
+     - 5th percentile
+     - Median
+     - 95th percentile
+     - Trials under 0.8
+   * - brute force, per-channel lags
+     - 0.693
+     - 0.643
+     - 0.682
+     - 0.775
+     - 97.3%
+   * - exact per-row delays
+     - 0.796
+     - 0.711
+     - 0.786
+     - 0.910
+     - 57.7%
+
+Against brute force the ratio runs from 0.618 to 1.000, and trial 0 alone
+keeps it all. The mean falls from 0.752 over trials 0 to 127 to about 0.67
+above trial 640. The rows themselves cost part of the loss, since up to
+four channels of slightly different lag share a row, and the tree's delays
+cost the rest.
+
+A width-1 pulse at brute-force S/N 10 therefore reaches the 8.0 threshold
+at only 2.7% of the trials, so width-1 pulses are lost whatever the back
+end does, and the 95% recovery target cannot be met while a ninth of the
+pulses are width 1. Correcting the delay inside each subband would recover
+it, and is not built.
+
+Detrending accuracy
+-------------------
+
+The baseline is a median of medians, not a running median, so it differs
+from the running median over the equivalent window even on white noise.
+In NumPy (``make accuracy``, ``baseline.py``) the rms difference is about
+0.033 sigma, and 99.67% of pass-0 white-noise samples and 99.77% of pass-3
+ones lie within 0.1 sigma, pooled over 1,032,576 samples each. A 3-sigma
+sine drift with a period of 65,536 samples is followed less well (97.59%),
+because the interpolation between two level-3 points 2,000 samples apart
+does not bend with the drift.
+
+The error comes in steps of one level-3 window. Each level-3 point is one
+estimate over 2,000 samples, and when it lands near 0.1 sigma from the
+running median the baseline misses for much of the next 2,000 samples. The share within tolerance of one series therefore scatters
+widely. Over 100 white series of 24,000 samples the pooled share is 99.76%,
+but 8% of the series fall under 99% and the lowest reaches 94%. The
+accuracy run captures trials 0 to 7, 512 to 519 and 992 to 999, and
+neighbouring trials share nearly all their rows, so a (beam, pass) group
+counts one unlucky window up to eight times.
+
+That scatter is what put two (beam, pass) groups of the earlier decimated
+run under 99%. Level-2 series computed in NumPy from that run's stimulus
+gave the same two figures, and the same noise without its pulses missed in
+the same level-3 windows, so neither the design nor the pulses caused the
+misses. The RTL and the reference model give identical records on the
+accuracy stimulus (``make accuracy`` compares them for every RTL run), and
+the model's detrend chains follow the specification step for step. The
+specified algorithm itself misses on those inputs, and the target is met
+only where enough independent windows are pooled, as in the per-pass
+figures of ``make accuracy``. ``make accuracy-baseline-twin`` repeats the
+comparison on one run's stimulus and on the same noise without pulses.
+
 Internal bundles
 ----------------
 
