@@ -277,17 +277,25 @@ accuracy run captures trials 0 to 7, 512 to 519 and 992 to 999, and
 neighbouring trials share nearly all their rows, so a (beam, pass) group
 counts one unlucky window up to eight times.
 
-That scatter is what put two (beam, pass) groups of the earlier decimated
-run under 99%. Level-2 series computed in NumPy from that run's stimulus
-gave the same two figures, and the same noise without its pulses missed in
-the same level-3 windows, so neither the design nor the pulses caused the
-misses. The RTL and the reference model give identical records on the
-accuracy stimulus (``make accuracy`` compares them for every RTL run), and
-the model's detrend chains follow the specification step for step. The
-specified algorithm itself misses on those inputs, and the target is met
-only where enough independent windows are pooled, as in the per-pass
-figures of ``make accuracy``. ``make accuracy-baseline-twin`` repeats the
-comparison on one run's stimulus and on the same noise without pulses.
+Pulses move the baseline as well. A pulse at S/N 10 reaches hundreds of
+trials, and in an accuracy run with a pulse every 4,000 pass samples it
+lies in many of the captured series. The median of medians and the
+running median do not shift alike when part of a window holds pulse
+energy, so the share within tolerance drops. On run p2_0 of the accuracy
+stimulus the four beams give 97.93%, 97.24%, 97.90% and 99.81% with the
+pulses, and 99.69%, 98.76%, 99.83% and 99.93% on the same noise without
+them (``make accuracy-baseline-twin ACC_TWIN_RUN=p2_0``). The NumPy series
+of that target give exactly the figures of the reference model's level-2
+captures in ``make accuracy``.
+
+The two (beam, pass) groups of the earlier decimated run that fell under
+99% have the first cause. NumPy series from that run's stimulus gave the
+same two figures, and the same noise without its pulses missed in the same
+level-3 windows. In both cases the design follows the specified algorithm,
+and the specified algorithm itself misses on those inputs. The RTL and the
+reference model gave identical records and level-2 captures on the
+two-beam pass-0 stimulus of the earlier run, and ``make accuracy``
+compares the records of every RTL run with the model's.
 
 Internal bundles
 ----------------
