@@ -78,17 +78,25 @@ pd-synth-%: pd-check-tools
 	$(call pd_synthesize,$*)
 
 # LAYOUT
-# Each make call of the flow redoes every stage, so the block folder is removed first.
+# Each make call of the flow redoes every stage, so the block folder is removed first. A run
+# that passes PD_TIMEOUT seconds is stopped and fails, because a stalled global placement
+# otherwise runs for hours.
+PD_TIMEOUT ?= 2700
+
 pd-layout-%: pd-synth-%
 	@rm -rf $(PD_BUILD)/pnr/$* && mkdir -p $(PD_BUILD)/pnr/$*
 	@echo "layout $* (flow log $(PD_BUILD)/pnr/$*/flow.log)"
-	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	@start=$$(date +%s); timeout $(PD_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(call pd_top,$*) DESIGN_NICKNAME=$* \
 	  WORK_HOME=$(abspath $(PD_BUILD)/pnr/$*) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PD_BUILD)/synth/$*/netlist.v) \
 	  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PD_THREADS) \
-	  finish > $(PD_BUILD)/pnr/$*/flow.log 2>&1 || \
-	  { tail -n 30 $(PD_BUILD)/pnr/$*/flow.log; echo "FAIL layout $*"; exit 1; }
+	  finish > $(PD_BUILD)/pnr/$*/flow.log 2>&1; rc=$$?; \
+	  echo "$$(( $$(date +%s) - start ))" > $(PD_BUILD)/pnr/$*/seconds; \
+	  if [ $$rc -eq 124 ]; then tail -n 10 $(PD_BUILD)/pnr/$*/flow.log; \
+	    echo "FAIL layout $* (stopped after $(PD_TIMEOUT) s)"; exit 1; \
+	  elif [ $$rc -ne 0 ]; then tail -n 30 $(PD_BUILD)/pnr/$*/flow.log; \
+	    echo "FAIL layout $*"; exit 1; fi
 
 # EQUIVALENCE
 # eqcheck refuses inputs in its working folder, so they are copied one folder below it.
