@@ -21,6 +21,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # A 10 um halo leaves channels for the wide data buses of the RAM macros, because with 2 um
 # global routing of the write packer stopped on congestion at the macro edges.
 export MACRO_PLACE_HALO = 10 10
+# The 512 tile macros of tree2 leave no room for 10 um halos, and global placement stalls.
+ifeq ($(DESIGN_NAME),izs_tree2)
+export MACRO_PLACE_HALO = 2 2
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
