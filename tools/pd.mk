@@ -8,9 +8,13 @@ PD_THREADS ?= $(shell nproc)
 PD_BEAMS ?= 64
 
 # Blocks that make pnr lays out. A block is a unit at its own size, or the top
-# (block "top") at PD_BEAMS.
-PD_BLOCKS ?= skid fifo sched regs rdma tree2 wdma
+# (block "top") at PD_BEAMS. A unit that is past 40,000 cells at 64 beams and shrinks at fewer
+# is laid out at 8, the least size of the specification.
+PD_BLOCKS ?= skid fifo sched regs rdma wdma ingest scrunch tree1 tree2 detrend boxcar cand
 PD_BEAMS_wdma ?= 8
+PD_BEAMS_ingest ?= 8
+PD_BEAMS_tree1 ?= 8
+PD_BEAMS_cand ?= 8
 
 # Units that take MAX_BEAMS. A block runs at PD_BEAMS unless PD_BEAMS_<block> says otherwise.
 PD_BEAM_UNITS = ingest tree1 scrunch wdma rdma tree2 detrend boxcar cand sched regs
@@ -41,9 +45,9 @@ PD_CELL_MODELS = $(wildcard $(PD_PLATFORM)/verilog/stdcell/*RVT*.v) $(PD_PLATFOR
 # SOURCES
 # The shipped list less the macro models, plus the files of a unit that the list lacks so far.
 PD_RTL = $(filter-out rtl/macros/%,$(shell grep -v '^+' $(RTL_F)))
-pd_top = $(if $(filter top,$(1)),$(TOP),izs_$(1))
+pd_top = $(if $(filter top top_test,$(1)),$(TOP),izs_$(1))
 pd_beams = $(or $(PD_BEAMS_$(1)),$(PD_BEAMS))
-pd_params = $(if $(filter top $(PD_BEAM_UNITS),$(1)),MAX_BEAMS=$(call pd_beams,$(1)))
+pd_params = $(if $(filter top top_test $(PD_BEAM_UNITS),$(1)),MAX_BEAMS=$(call pd_beams,$(1)))
 pd_sources = $(PD_RTL) $(filter-out $(PD_RTL),$(wildcard rtl/izs_$(1).v rtl/izs_$(1)_*.v) $(PD_EXTRA_$(1)))
 PD_EXTRA_ingest = rtl/izs_zdm_recip.v
 
@@ -53,13 +57,13 @@ define pd_synthesize
 	@echo "synthesis $(1) ($(call pd_top,$(1)) $(call pd_params,$(1)))"
 	@PD_TOP=$(call pd_top,$(1)) PD_PARAMS="$(call pd_params,$(1))" PD_SOURCES="$(call pd_sources,$(1))" \
 	  PD_INCLUDE=rtl PD_LIBS="$(PD_CELL_LIBS) $(PD_MACRO_LIBS)" PD_DONT_USE="$(PD_DONT_USE)" \
-	  PD_SDC=syn/izs_top.sdc PD_OUT=$(PD_BUILD)/synth/$(1) PD_THREADS=$(PD_THREADS) \
+	  PD_SDC=syn/izs_top.sdc PD_OUT=$(PD_BUILD)/synth/$(1) PD_THREADS=$(PD_THREADS) PD_KEEP="$(PD_KEEP_$(1))" \
 	  $(GATESYN) tools/synth.tcl > $(PD_BUILD)/synth/$(1)/synth.log 2>&1 || \
 	  { grep -E 'ERROR|Error' $(PD_BUILD)/synth/$(1)/synth.log | head -n 20; \
 	    echo "FAIL synthesis $(1) ($(PD_BUILD)/synth/$(1)/synth.log)"; exit 1; }
 endef
 
-.PHONY: synth pnr pd-check-tools
+.PHONY: synth pnr pd-check-tools pd-top-test-synth pd-top-test
 
 pd-check-tools:
 	@for tool in $(GATESYN) $(LAYPNR) $(EQCHECK) $(POPPY) python3; do \
@@ -79,14 +83,21 @@ pd-synth-%: pd-check-tools
 
 # LAYOUT
 # Each make call of the flow redoes every stage, so the block folder is removed first. A run
-# that passes PD_TIMEOUT seconds is stopped and fails, because a stalled global placement
-# otherwise runs for hours.
+# that passes PD_TIMEOUT seconds, or PD_TIMEOUT_<block> where that is set, is stopped and fails,
+# because a stalled global placement otherwise runs for hours. The units past 80,000 cells took
+# some 45 minutes to reach detailed routing on a shared machine, so they get twice the time.
 PD_TIMEOUT ?= 2700
+PD_TIMEOUT_tree1 ?= 5400
+PD_TIMEOUT_tree2 ?= 5400
+PD_TIMEOUT_detrend ?= 5400
+PD_TIMEOUT_boxcar ?= 5400
+PD_TIMEOUT_cand ?= 5400
+pd_timeout = $(or $(PD_TIMEOUT_$(1)),$(PD_TIMEOUT))
 
 pd-layout-%: pd-synth-%
 	@rm -rf $(PD_BUILD)/pnr/$* && mkdir -p $(PD_BUILD)/pnr/$*
 	@echo "layout $* (flow log $(PD_BUILD)/pnr/$*/flow.log)"
-	@start=$$(date +%s); timeout $(PD_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	@start=$$(date +%s); timeout $(call pd_timeout,$*) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(call pd_top,$*) DESIGN_NICKNAME=$* \
 	  WORK_HOME=$(abspath $(PD_BUILD)/pnr/$*) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PD_BUILD)/synth/$*/netlist.v) \
@@ -94,7 +105,7 @@ pd-layout-%: pd-synth-%
 	  finish > $(PD_BUILD)/pnr/$*/flow.log 2>&1; rc=$$?; \
 	  echo "$$(( $$(date +%s) - start ))" > $(PD_BUILD)/pnr/$*/seconds; \
 	  if [ $$rc -eq 124 ]; then tail -n 10 $(PD_BUILD)/pnr/$*/flow.log; \
-	    echo "FAIL layout $* (stopped after $(PD_TIMEOUT) s)"; exit 1; \
+	    echo "FAIL layout $* (stopped after $(call pd_timeout,$*) s)"; exit 1; \
 	  elif [ $$rc -ne 0 ]; then tail -n 30 $(PD_BUILD)/pnr/$*/flow.log; \
 	    echo "FAIL layout $*"; exit 1; fi
 
@@ -169,5 +180,44 @@ pnr: pd-check-tools
 	  $(PD_MAKE) pd-block-BLOCK || echo "FAIL block BLOCK"; \
 	  $(PD_MAKE) pd-reset-BLOCK || true'
 	@$(PD_MAKE) pd-netlist-test || true
+	@rm -f $(PD_TOP_DIR)/top_test.result
+	@$(PD_MAKE) pd-top-test-synth && $(PD_MAKE) pd-top-test || true
 	@python3 tools/pnr_figures.py pnr $(PD_BUILD) $(PD_BLOCKS) > $(PD_BUILD)/pnr_summary.txt; \
 	  rc=$$?; cat $(PD_BUILD)/pnr_summary.txt; exit $$rc
+
+# TOP-LEVEL TEST ON A NETLIST
+# izs_top is synthesized at the testbench's size with its units kept whole, so that the
+# testbench's level-2 monitor binds to the nets between tree2 and detrend and between the writer
+# and the scheduler. The netlist renames those nets, so the shim takes each as the port of the
+# same name on a unit (NAME=INSTANCE). The invariant checker binds to nets inside the units and
+# is left out.
+PD_BEAMS_top_test ?= 8
+PD_KEEP_top_test ?= izs_regs izs_ingest izs_scrunch izs_tree1 izs_wdma izs_sched izs_rdma izs_tree2 \
+                    izs_detrend izs_boxcar izs_cand
+PD_TOP_TEST_NAME ?= top_pass0
+PD_TOP_TEST_PLUSARGS ?= +TEST=pass0 +BEAMS=1
+PD_TOP_PROBE_NETS = $(addsuffix =u_tree2,l2_valid l2_ready l2_tag l2_tile l2_round l2_pos l2_first \
+                      l2_last l2_data l2_rd_err l2_last_tile) \
+                    $(addsuffix =u_wdma,wb_valid wb_ready wb_kind wb_beam wb_pass wb_blk wb_live_count \
+                      wb_any_live)
+PD_TOP_DIR = $(PD_BUILD)/sim/top_test
+PD_TOP_TB_FILES = $(filter-out dv/tb/izs_invariants.sv,$(filter dv/%,$(shell cat $(TB_F))))
+
+pd-top-test-synth: pd-synth-top_test
+
+pd-top-test:
+	@rm -f $(PD_TOP_DIR)/top_test.result && mkdir -p $(PD_TOP_DIR)
+	@sed -e 's/^module $(TOP)(/module $(TOP)_gates(/' $(PD_BUILD)/synth/top_test/netlist.v \
+	  > $(PD_TOP_DIR)/gates.v
+	@python3 tools/pnr_gate_tb.py shim $(PD_BUILD)/synth/top_test/netlist.v $(TOP) \
+	  $(call pd_params,top_test) $(addprefix --observe=,$(PD_TOP_PROBE_NETS)) > $(PD_TOP_DIR)/shim.v
+	@echo "netlist test $(PD_TOP_TEST_NAME) (log $(PD_TOP_DIR)/top_test.log)"
+	@start=$$(date +%s); $(POPPY) sim -nospecify +incdir+rtl +incdir+dv/tb \
+	  +define+IZS_TB_MAX_BEAMS=$(call pd_beams,top_test) --top tb_top --seed $(SEED) +SEED=$(SEED) \
+	  $(call sim_random_state,$(TOP)) $(PD_TOP_TEST_PLUSARGS) $(PD_TOP_DIR)/shim.v $(PD_TOP_DIR)/gates.v \
+	  $(PD_CELL_MODELS) $(wildcard rtl/macros/*.v) $(PD_TOP_TB_FILES) > $(PD_TOP_DIR)/top_test.log 2>&1; \
+	  rc=$$?; seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(PD_TOP_DIR)/top_test.log; then \
+	    echo "PASS $(PD_TOP_TEST_NAME) $$seconds s" > $(PD_TOP_DIR)/top_test.result; \
+	  else echo "FAIL $(PD_TOP_TEST_NAME) rc $$rc $$seconds s" > $(PD_TOP_DIR)/top_test.result; fi; \
+	  cat $(PD_TOP_DIR)/top_test.result

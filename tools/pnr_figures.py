@@ -191,6 +191,16 @@ def pnr_main(build, blocks):
     else:
         details.append("FAIL netlist unit test: no result")
         status = 1
+    top_test = Path(build) / "sim" / "top_test" / "top_test.result"
+    if top_test.is_file():
+        result = top_test.read_text().split()
+        print(f"netlist top-level test: {' '.join(result)}")
+        if not result or result[0] != "PASS":
+            details.append("FAIL netlist top-level test")
+            status = 1
+    else:
+        details.append("FAIL netlist top-level test: no result")
+        status = 1
     for line in details:
         print(line)
     if status == 0:

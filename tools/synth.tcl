@@ -20,6 +20,14 @@ foreach param [env_or PD_PARAMS ""] {
 }
 read_rtl {*}$rtl_options -ignore_assertions {*}$::env(PD_SOURCES)
 
+# HIERARCHY
+# The modules of PD_KEEP stay whole, with the ports and nets of the text between them, so that a
+# testbench monitor can bind to those nets in the netlist.
+set keep [env_or PD_KEEP ""]
+if {$keep ne ""} {
+  set_keep_hierarchy -ports {*}$keep
+}
+
 # SETTINGS
 # Every register holds the value of the source, so that the equivalence check can pair them.
 set_design_rules -same_polarity
