@@ -39,6 +39,9 @@ export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 
 # TIMING REPAIR
+# Slew is repaired with a 10% margin, because a buffer that the last repair put in izs_scrunch
+# ended 5 ps over the limit once the routed wires were extracted.
+export SLEW_MARGIN = 10
 # Hold is repaired to 10 ps over zero, because repair at a zero margin left ends a fraction of a
 # picosecond short once the routed wires were extracted.
 export HOLD_SLACK_MARGIN = 10
