@@ -24,10 +24,13 @@ Output load                    2 fF
 ============================== ============
 
 The layout settings are in ``syn/config.mk``. A unit is laid out from the same file by
-setting ``DESIGN_NAME`` to the unit on the make command line. The core is 40% utilized, the
-macros have a 10 um halo, and hold is repaired with a 10 ps margin. ``syn/final_corners.tcl`` runs at the end of the flow on the extracted parasitics and
-writes the worst setup and hold slack at each corner, the unrouted nets, slew and load
-violations, and the cell count and area without fillers and taps.
+setting ``DESIGN_NAME`` to the unit on the make command line, and the file picks the few
+settings that differ by that name. The core is 40% utilized at a placement density of 0.6, the
+macros have a 10 um halo (2 um in ``izs_tree2``), hold is repaired with a 10 ps margin and
+slew with a 10% margin.
+``syn/final_corners.tcl`` runs at the end of the flow on the extracted parasitics and writes
+the worst setup and hold slack at each corner, the unrouted nets, slew and load violations,
+and the cell count and area without fillers and taps.
 
 Targets
 -------
@@ -38,16 +41,63 @@ Targets
   printed beside it. The target fails on negative slack and on any RAM over 4,096 bits that
   was built from flops.
 - ``make pnr`` lays out, unit by unit, the blocks of ``PD_BLOCKS``. Each block is synthesized,
-  placed and routed, and its routed netlist is proved equal to its RTL. Its synthesized
-  netlist is then simulated from unknown register values with inputs at 0 through 16 reset
-  cycles, and every control output must be known after the reset. Control outputs are the
-  one-bit outputs apart from the fields that a ``_valid`` strobe of the same bundle qualifies
-  (and ``td_last_tile``, ``td_rd_err`` of ``izs_rdma``, which ``f_done`` qualifies). Last, the
-  unit test ``sched_flow`` runs on the synthesized netlist of ``izs_sched`` in place of its RTL.
+  placed and routed, and its routed netlist is proved equal to its RTL. A layout run that
+  passes its time limit (2,700 s, or 5,400 s for the units past 80,000 cells) is stopped
+  and fails. The synthesized netlist is then
+  simulated from unknown register values with inputs at 0 through 16 reset cycles, and every
+  control output must be known after the reset. Control outputs are the one-bit outputs apart
+  from the fields that a ``_valid`` strobe of the same bundle qualifies (and ``td_last_tile``,
+  ``td_rd_err`` of ``izs_rdma``, which ``f_done`` qualifies). Last, two tests run on netlists
+  in place of the RTL: the unit test ``sched_flow`` on the synthesized netlist of
+  ``izs_sched``, and the top-level test ``top_pass0`` on a netlist of ``izs_top``.
 
-Both targets are defined in ``tools/pd.mk``. The blocks that ``make pnr`` takes are
-``izs_skid``, ``izs_fifo``, ``izs_sched`` (8 beams), ``izs_regs``, ``izs_rdma``, ``izs_tree2``
-and ``izs_wdma`` (8 beams).
+Both targets are defined in ``tools/pd.mk``.
+
+Block sizes
+-----------
+
+The blocks that ``make pnr`` takes are the eleven units of ``izs_top`` and the shared
+primitives ``izs_skid`` and ``izs_fifo``. A unit runs at 64 beams unless it is past 40,000 cells there and a smaller
+``MAX_BEAMS`` makes it smaller. Such a unit runs at 8 beams, the least size that the
+specification allows. Most of the large units hold per-lane logic that does not depend on
+``MAX_BEAMS``, so they stay past 40,000 cells at any size and are laid out whole. The cell
+counts are those of synthesis, run on the RTL of commit ``66b450f``.
+
+=========== ========= ============== ============= ==================================================
+Block       Beams     Cells, 64      Cells, 8      Reason
+=========== ========= ============== ============= ==================================================
+izs_skid    -         316            -             no parameter
+izs_fifo    -         647            -             no parameter
+izs_regs    64        11,018         -             under 40,000 at 64
+izs_rdma    64        16,683         -             under 40,000 at 64
+izs_sched   8         -              23,214        size of its unit testbench, which runs on the netlist
+izs_wdma    8         -              23,943        packing buffers grow with beams
+izs_ingest  8         46,857         36,096        past 40,000 at 64
+izs_scrunch 64        21,150         18,913        under 40,000 at 64
+izs_tree1   8         -              135,508       delay-line macros grow with beams
+izs_tree2   64        82,790         82,790        does not depend on beams
+izs_detrend 64        102,621        102,348       barely depends on beams
+izs_boxcar  64        177,949        177,949       does not depend on beams
+izs_cand    8         204,595        191,931       past 40,000 at 64, smaller at 8
+=========== ========= ============== ============= ==================================================
+
+The counts of ``izs_skid``, ``izs_fifo``, ``izs_regs``, ``izs_rdma``, ``izs_sched`` and
+``izs_wdma`` are those of their last layout run, below. ``izs_tree1`` at 64 beams was not
+synthesized, because its delay lines would take several hundred macros. At 1 beam, below the
+range of the specification, it still has 134,982 cells, so a smaller size would not help.
+
+The top-level test on a netlist
+-------------------------------
+
+``top_pass0`` is the shortest top-level test that takes spectra through the whole chain to
+candidates. It runs on ``izs_top`` synthesized at 8 beams, the size its testbench is built for
+and the least size of the specification, with the macro models of ``rtl/macros`` and the
+cell models of the platform. The eleven units are kept whole in this synthesis, so that the
+testbench's level-2 monitor can bind to the nets between ``izs_tree2`` and ``izs_detrend`` and
+between ``izs_wdma`` and ``izs_sched``, which a flattened netlist renames. A wrapper with the
+name and parameter of ``izs_top`` takes those nets from the netlist. The invariant checker is
+left out, because it binds to nets inside the units. As in the RTL test, the registers start
+from values drawn from the seed.
 
 Results
 -------
@@ -106,30 +156,111 @@ paths are the route-out select of the tree2 butterfly (``p4_stage_reg`` to
 Layout, unit by unit
 ~~~~~~~~~~~~~~~~~~~~
 
-``make pnr PD_JOBS=7 PD_THREADS=2`` was run on seven blocks from the one ``syn/config.mk`` and
-``syn/izs_top.sdc``. The units that take ``MAX_BEAMS`` were laid out at 64 beams, but for
-``izs_sched`` at 8, the size its unit testbench is built for, and ``izs_wdma`` at 8, where it
-has 23,943 cells. Slack is in ps at the WC and BC corners after extraction. Cells and area
-count no fillers or taps, and include the macros (1 in ``izs_sched``, 8 in ``izs_regs``, 1 in
-``izs_rdma``, 41 in ``izs_wdma`` and 512 in ``izs_tree2``).
+The table holds the last run of each block, from the one ``syn/config.mk`` and
+``syn/izs_top.sdc``. Two sets of runs stand in it:
 
-========== ======== =========== ======== ======= ======== ======= ===== ========= ===========
-Block      Cells    Area um^2   WC setup WC hold BC setup BC hold DRC   Unrouted  Equivalence
-========== ======== =========== ======== ======= ======== ======= ===== ========= ===========
-izs_skid        316        40.3   1116.4    26.3   1272.1    24.4     0         0 proved
-izs_fifo        647        83.6    969.3    25.5   1199.7    23.2     0         0 proved
-izs_sched    23,214     4,641.4    251.1    59.2    678.4    10.4     0         0 proved
-izs_regs     11,018     8,640.2    261.7    74.1    582.2    25.7     0         0 proved
-izs_rdma     16,683     5,008.5    668.9    56.7    737.9    11.0     0         0 proved
-izs_wdma     54,111   119,656.8     37.9    53.5    466.9     8.3     0         0 proved
-izs_tree2         -           -        -       -        -       -     -         - not run
-========== ======== =========== ======== ======= ======== ======= ===== ========= ===========
+- ``izs_skid``, ``izs_fifo``, ``izs_sched``, ``izs_regs``, ``izs_rdma`` and ``izs_wdma`` were
+  laid out by ``make pnr PD_JOBS=7 PD_THREADS=2`` on the RTL of commit ``659f16a``, before the
+  slew margin was set, and were not run again. ``izs_sched`` has changed since (the shed of a
+  job whose overlap buffer was reopened), so its row is older than its RTL.
+- ``izs_scrunch``, ``izs_ingest`` and ``izs_tree2`` were laid out on the RTL of commit
+  ``66b450f`` through the steps of ``make pnr`` (``make pd-block-BLOCK pd-reset-BLOCK``), one to
+  three at a time on one or two threads each. Other jobs loaded the machine to some 40 on 8
+  cores and at times left less than 1 GB of memory free. The 10% slew margin was set after the
+  first run of ``izs_scrunch`` and after ``izs_tree2`` had passed global routing, so only the
+  ``izs_ingest`` run and the second ``izs_scrunch`` run had it.
 
-``izs_tree2`` (82,790 cells after synthesis at 64 beams and at 8 beams alike, so it is laid out
-whole) did not finish at these settings. Global placement stalled at an overflow of 0.78 with
-its 512 macros in 10 um halos, and the run was stopped after some 35 minutes. At the earlier
-settings it was routed twice, each time with no DRC violation, no unrouted net and the routed
-netlist proved equal to its RTL:
+Slack is in ps at the WC and BC corners after extraction. Cells and area count no fillers or
+taps, and include the macros (1 in ``izs_sched``, 8 in ``izs_regs``, 1 in ``izs_rdma``, 41 in
+``izs_wdma``, 43 in ``izs_scrunch``, 2 in ``izs_ingest`` and 512 in ``izs_tree2``).
+The reset column is the check of the synthesized netlist from unknown register values. The
+two rows of ``izs_scrunch`` are its two runs, the first without the slew margin.
+
+=========== ===== ======== =========== ======== ======= ======== ======= === ======== =========== =====
+Block       Beams Cells    Area um^2   WC setup WC hold BC setup BC hold DRC Unrouted Equivalence Reset
+=========== ===== ======== =========== ======== ======= ======== ======= === ======== =========== =====
+izs_skid    -          316        40.3   1116.4    26.3   1272.1    24.4   0        0 proved      pass
+izs_fifo    -          647        83.6    969.3    25.5   1199.7    23.2   0        0 proved      pass
+izs_sched   8       23,214     4,641.4    251.1    59.2    678.4    10.4   0        0 proved      pass
+izs_regs    64      11,018     8,640.2    261.7    74.1    582.2    25.7   0        0 proved      pass
+izs_rdma    64      16,683     5,008.5    668.9    56.7    737.9    11.0   0        0 proved      pass
+izs_wdma    8       54,111   119,656.8     37.9    53.5    466.9     8.3   0        0 proved      pass
+izs_scrunch 64      43,528   129,893.7    212.0    15.7    841.1     4.1   0        0 proved      pass
+izs_scrunch 64      43,770   130,016.1    162.3    22.0    856.0    -9.0   0        0 proved      pass
+izs_ingest  8       42,382     9,207.6    167.5    38.5    630.3     9.1   0        0 no answer   pass
+izs_tree2   64           -           -        -       -        -       -   -        - not run     pass
+izs_tree1   8            -           -        -       -        -       -   -        - not run     -
+izs_detrend 64           -           -        -       -        -       -   -        - not run     -
+izs_boxcar  64           -           -        -       -        -       -   -        - not run     -
+izs_cand    8            -           -        -       -        -       -   -        - not run     -
+=========== ===== ======== =========== ======== ======= ======== ======= === ======== =========== =====
+
+``izs_scrunch`` was laid out twice. The first run routed with no DRC violation and no
+unrouted net, its routed netlist was proved equal to its RTL, and its netlist left reset with
+every control output known, but one slew violation remained at WC: a buffer that timing repair
+added (``rebuffer1917``) drove 324.9 ps against the limit of 320 ps. Its detailed routing was
+interrupted once and was run again from the saved global route with the same settings. The
+second run, with the 10% slew margin now in ``syn/config.mk``, has no slew violation but misses
+hold at BC by 9.0 ps. Its routed netlist was also proved equal and its netlist left reset
+with every control output known. Neither run meets every check, and the first is the better one.
+
+``izs_ingest`` took 531 s of layout and met every layout check, with positive slack at both
+corners and no slew or load violation. The equivalence check of its routed netlist did not
+decide: it used up its 1,200 s budget without pairing the registers of the two designs, and
+ended with no answer (exit 2), which counts as a failure. It has not been run again with a
+larger budget or with the reset named to the checker.
+
+``izs_tree2`` (82,790 cells and 512 macros after synthesis) now places with the 2 um halo.
+Global placement took 16 minutes, and the run went on through clock tree synthesis and global
+routing. After global routing, timing repair reported a worst setup slack of +162.7 ps and a
+worst hold slack of +10.3 ps. Global routing left 5,762 gcell edges over their derated
+capacity by 7,728 tracks in all, each with tracks to spare, so detailed routing had that to
+take up. The run reached detailed routing after 45 minutes and was stopped there by its
+2,700 s limit, and the limit of the units past 80,000 cells is now 5,400 s. Detailed routing
+was then started three times from the saved global route with the same settings, and each
+time the machine's out-of-memory handler stopped it (at 3.3, 2.0 and 1.5 GB), while other jobs
+held the rest of the 24 GB. A fourth start, once more memory was free, was in its sixth
+optimization pass with 95 violations left after some 20 minutes and 4.3 GB, and had not
+finished when these notes were written. ``izs_tree2`` therefore has no routed layout on
+``66b450f``, and no routed netlist to prove equal. Its synthesized netlist left reset with
+every control output known.
+
+``izs_tree1``, ``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` were synthesized (cell counts
+above) but not laid out. Each is past 100,000 cells, and on the shared machine ``izs_tree2``
+took 45 minutes to reach detailed routing, so none of them could be taken through layout in the
+time there was. ``izs_boxcar`` is the one whose synthesis estimate misses the clock (-79 ps at
+64 beams).
+
+Every run of the first set had no slew or load violation, and the unit test ``sched_flow``
+passed on the synthesized netlist of ``izs_sched``.
+
+The top-level test ``top_pass0`` has not yet run to its end on a netlist. Synthesis of
+``izs_top`` at 8 beams with its units kept whole gives 818,558 cells, 221,494 of them
+registers, in 12 modules, and takes 3.3 GB and some 8 minutes of CPU. A first synthesis run was
+stopped by the machine's out-of-memory handler at 5.1 GB, and the second wrote the netlist but
+was stopped before its reports. The wrapper generated from that netlist carries all nineteen
+nets of the level-2 monitor with the widths of the RTL. The simulator then started
+``make pd-top-test`` and was stopped by the out-of-memory handler while it built the netlist,
+66 s in and at 2.2 GB, while other jobs held the rest of the 24 GB. The wrapper was also run on
+``izs_regs`` synthesized with ``izs_regs_tables`` kept, where the simulator resolved the nets
+as ports of the kept instance. The RTL form of ``top_pass0`` takes 94 s on this machine, and
+the time of the netlist form is not known yet.
+
+Earlier settings of ``izs_tree2`` and ``izs_wdma`` were dropped on what the router showed:
+
+- With the 10 um macro halo of the other units, global placement of ``izs_tree2`` stalled at
+  an overflow of 0.78 and was stopped after some 35 minutes. Its 512 tile macros now have
+  a 2 um halo.
+- With a 2 um macro halo, ``izs_wdma`` stopped in global routing. Some 2,900 nets had to
+  cross the edge of the packing RAM macros (``u_pack_even``), where the router counted 2,336
+  tracks. Its halo is 10 um.
+- At a core utilization of 30% and a placement density of 0.5, ``izs_tree2`` missed setup at
+  WC by 23.6 ps from ``rst_n`` to ``fill_valid_reg``. Hold repair had put 48 buffers on that
+  input, because the clock reaches the registers some 600 ps after the port while the
+  minimum input delay is 50 ps. The utilization is back at 40% and the density at 0.6.
+
+Before these runs ``izs_tree2`` was routed twice on older RTL, each time with no DRC violation,
+no unrouted net and the routed netlist proved equal to its RTL:
 
 =================================== ======== ======= ======== ======= ==========
 Settings                            WC setup WC hold BC setup BC hold Cells
@@ -137,20 +268,6 @@ Settings                            WC setup WC hold BC setup BC hold Cells
 Halo 2 um, utilization 40%, 0.6        104.7    39.0    796.8    10.3  162,504
 Halo 10 um, utilization 30%, 0.5       -23.6    40.3    781.5     2.0  163,938
 =================================== ======== ======= ======== ======= ==========
-
-Every block had no slew or load violation. Each synthesized netlist left reset from unknown
-register values with every control output known, and the unit test ``sched_flow`` passed on
-the synthesized netlist of ``izs_sched``.
-
-Two earlier settings were dropped on what the router showed:
-
-- With a 2 um macro halo, ``izs_wdma`` stopped in global routing. Some 2,900 nets had to
-  cross the edge of the packing RAM macros (``u_pack_even``), where the router counted 2,336
-  tracks. The halo is now 10 um.
-- At a core utilization of 30% and a placement density of 0.5, ``izs_tree2`` missed setup at
-  WC by 23.6 ps from ``rst_n`` to ``fill_valid_reg``. Hold repair had put 48 buffers on that
-  input, because the clock reaches the registers some 600 ps after the port while the
-  minimum input delay is 50 ps. The utilization is back at 40% and the density at 0.6.
 
 Unmet items
 -----------
@@ -160,16 +277,29 @@ Unmet items
   ``g_stage[0].g_carry.rem_reg[53]``. The overflow compare of the numerator and the first
   54-bit subtract and select share one cycle, 35 cells deep with 29 full adders in a ripple.
   It is to be fixed in the RTL.
-- Two RAMs over 4,096 bits reach synthesis as flops instead of macros: ``slot_mem`` of
-  ``izs_tree1`` (128 x 80 bits, 16 read ports) and ``shed_first_reg`` of ``izs_cand_out``
-  (256 x 32 bits).
-- ``make pnr`` fails, because ``izs_tree2`` has no layout at the current settings.
+- Two RAMs over 4,096 bits reached the full-size synthesis as flops instead of macros:
+  ``slot_mem`` of ``izs_tree1`` (128 x 80 bits, 16 read ports) and ``shed_first_reg`` of
+  ``izs_cand_out`` (256 x 32 bits). Both have since been rebuilt from RAM wrappers, and the unit
+  syntheses on commit ``66b450f`` list no such RAM (``izs_cand`` at 64 and 8 beams,
+  ``izs_tree1`` at 1 beam), but the full size has not been synthesized again here.
+- ``make pnr`` fails. ``izs_tree2`` now places and routes globally, but its detailed routing
+  has not finished: once stopped by the time limit and three times by the out-of-memory
+  handler of the shared machine. Its best figures are those after global routing (+162.7 ps
+  setup, +10.3 ps hold).
+- ``izs_scrunch`` misses after two runs. The first has one slew violation at WC (324.9 ps
+  against 320 ps), the second, with the slew margin, misses hold at BC by 9.0 ps.
+- ``izs_tree1``, ``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` have not been laid out. Each
+  stays past 100,000 cells at any ``MAX_BEAMS`` the specification allows, so each must be laid
+  out whole, and ``izs_boxcar`` misses the clock by 79 ps already in the synthesis estimate.
+- The equivalence check of ``izs_ingest`` ended with no answer after its 1,200 s budget.
+- The top-level test ``top_pass0`` has not run on a netlist of ``izs_top``. Its netlist was
+  synthesized, but the simulator was stopped for memory while it built it. The target exists
+  (``make pd-top-test-synth pd-top-test``), and ``make pnr`` fails while it has no pass.
+- The six blocks of the first set were laid out on older RTL and before the slew margin, and
+  ``izs_sched`` has changed since.
 - The whole of ``izs_top`` has not been laid out. It is far past 40,000 cells, and only the
   units above were taken through the layout.
 - The port delays count from the clock at the port, and the clock tree of a large unit adds
   some 600 ps inside, so hold repair pads every input path of such a unit. Port delays on a
   virtual clock that follows the tree would model a neighbouring unit better, and have not
   been tried.
-- The units ``izs_ingest``, ``izs_tree1``, ``izs_scrunch``, ``izs_detrend``, ``izs_boxcar``
-  and ``izs_cand`` have not been laid out. ``izs_tree1`` stays past 40,000 cells at a reduced
-  ``MAX_BEAMS`` (135,508 cells and 80 macros at 8 beams).
