@@ -283,8 +283,8 @@ Unmet items
   syntheses on commit ``66b450f`` list no such RAM (``izs_cand`` at 64 and 8 beams,
   ``izs_tree1`` at 1 beam), but the full size has not been synthesized again here.
 - ``make pnr`` fails. ``izs_tree2`` now places and routes globally, but its detailed routing
-  has not finished: once stopped by the time limit and three times by the out-of-memory
-  handler of the shared machine. Its best figures are those after global routing (+162.7 ps
+  has not finished: it was stopped once by the time limit and three times by the
+  out-of-memory handler of the shared machine, and a fourth start had not finished. Its best figures are those after global routing (+162.7 ps
   setup, +10.3 ps hold).
 - ``izs_scrunch`` misses after two runs. The first has one slew violation at WC (324.9 ps
   against 320 ps), the second, with the slew margin, misses hold at BC by 9.0 ps.
