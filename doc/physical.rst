@@ -218,7 +218,7 @@ routing after 45 minutes and was stopped there by its 2,700 s limit, and the lim
 past 80,000 cells is now 5,400 s. Detailed routing was then started four times from the saved
 global route with the same settings. The machine's out-of-memory handler stopped the first
 three (at 3.3, 2.0 and 1.5 GB, while other jobs held the rest of the 24 GB), and the fourth
-finished in 29 minutes at a peak of some 4.3 GB. The figures are the same as those of the
+finished with the rest of the flow in 29 minutes, at a peak above 4 GB. The figures are the same as those of the
 earlier run at these settings below, because the RTL of ``izs_tree2`` has not changed since and
 the flow gives the same result for the same inputs.
 
@@ -256,7 +256,7 @@ Earlier settings of ``izs_tree2`` and ``izs_wdma`` were dropped on what the rout
   input, because the clock reaches the registers some 600 ps after the port while the
   minimum input delay is 50 ps. The utilization is back at 40% and the density at 0.6.
 
-Before these runs ``izs_tree2`` was routed twice on older RTL, each time with no DRC violation,
+Before these runs ``izs_tree2`` was routed twice, each time with no DRC violation,
 no unrouted net and the routed netlist proved equal to its RTL:
 
 =================================== ======== ======= ======== ======= ==========
