@@ -368,6 +368,8 @@ package izs_model_pkg;
     bit cfg_edge;
     bit cold_start;
     bit err_tile[32];
+    bit buf_err = 0;  // write error on one of its two buffers
+    int carry_cold[$];  // trials whose carry read failed
     bit evaluated = 0;
     bit shed = 0;
     izs_record records[$];
@@ -465,6 +467,7 @@ package izs_model_pkg;
     bit wr_remap, wr_ctrl;
     bit wr_mask[64];
     bit running = 0;
+    bit stopping = 0;
     longint frame = -1;
     longint frames_begun = 0;
     int prev_beam = -1;
@@ -553,15 +556,15 @@ package izs_model_pkg;
       case (data)
         CmdCommit: begin
           if (commit_pending) return 1;
-          if (!running) activate(0);
+          if (!running && !stopping) activate(0);
           else commit_pending = 1;
         end
         CmdRun: begin
-          if (running) return 1;
+          if (running || stopping) return 1;
           start_run();
         end
         CmdStop: begin
-          if (!running) return 1;
+          if (!running || stopping) return 1;
           stop();
         end
         default: return 1;
@@ -626,7 +629,15 @@ package izs_model_pkg;
           pend[b][p] = null;
         end
       running = 0;
+      stopping = 1;
       frame = -1;
+    endfunction
+
+    // End of the STOP drain, where a COMMIT left pending activates.
+    function void drain_end();
+      if (!stopping) return;
+      stopping = 0;
+      if (commit_pending) activate(0);
     endfunction
 
     // INGEST
@@ -904,6 +915,8 @@ package izs_model_pkg;
           foreach (st.trials[t]) st.trials[t].cold();
       end
       st.force_cold = 0;
+      foreach (job.carry_cold[n]) st.trials[job.carry_cold[n]].cold();
+      mem_err = job.buf_err;
       for (int tile = first; tile < 32; tile++) begin
         int unsigned series[32][Block];
         if (job.err_tile[tile]) begin

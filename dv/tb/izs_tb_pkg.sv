@@ -1243,6 +1243,7 @@ package izs_tb_pkg;
       end while ((status[0] || status[3] || !status[4]) && cycle < wait_start + drain_limit);
       if (status[0] || status[3] || !status[4])
         fail($sformatf("not drained %0d cycles after STOP: STATUS %h", drain_limit, status));
+      model.drain_end();
       // records of the last jobs may still sit in the sink
       repeat (2000) @(posedge sif.clk);
       reg_read(RegCntBase(0), value);
