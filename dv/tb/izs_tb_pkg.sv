@@ -818,7 +818,7 @@ package izs_tb_pkg;
           pulses = 0;
           frames = 0;
         end
-        default: fail($sformatf("unknown test %s", test));
+        default: if (!cover_configure()) fail($sformatf("unknown test %s", test));
       endcase
       mem.latency = 300 + $urandom_range(0, 200);
       mem.jitter = $urandom_range(0, 150);
@@ -939,6 +939,7 @@ package izs_tb_pkg;
         "edge256": must_find(0, 2368, 4800.0, 2048, 40.0);
         default: ;
       endcase
+      cover_signal();
     endtask
 
     function void must_find(int beam, longint t0, real delay, int width, real snr);
@@ -1328,7 +1329,7 @@ package izs_tb_pkg;
           end
           if (!seen) fail("no width-256 candidate at a block edge");
         end
-        default: ;
+        default: cover_checks();
       endcase
     endfunction
 
@@ -1390,6 +1391,7 @@ package izs_tb_pkg;
         r.skip = $urandom_range(0, 20);
         mem.rules.push_back(r);
       end
+      cover_setup();
       if (stall_until > 0) begin
         sink.hold = 1;
         fork
@@ -1400,6 +1402,7 @@ package izs_tb_pkg;
         join_none
       end
       if (test == "counters") counters_test();
+      else if (is_cover_test()) cover_test();
       else traffic(frames);
       $display("[%0d] input sent, stopping", cycle);
       finish();
@@ -1407,6 +1410,8 @@ package izs_tb_pkg;
       directed_checks();
       report();
     endtask
+
+`include "izs_tb_cover_tests.svh"
   endclass
 
 endpackage

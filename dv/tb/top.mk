@@ -4,7 +4,8 @@ TOP_START = $(call sim_random_state,izs_top)
 
 TESTS += top_model_selftest top_axi_mem_selftest top_pass0 top_beams top_wideband top_masked top_reset top_slverr top_decimated \
   top_framing top_storm top_reconfig top_linerate top_stall top_lost_end top_sum_fullscale \
-  top_pending_write top_cfg_change top_counters top_edge256
+  top_pending_write top_cfg_change top_counters top_edge256 \
+  top_meet_stop top_stop_edge top_commit_edge top_spike top_mem_errors top_shed_queued top_shed_fill top_kill_cold top_kill_drain
 QUICK_TESTS += top_model_selftest top_axi_mem_selftest top_pass0 top_beams
 
 $(eval $(call sim_test,top_model_selftest,dv/model/izs_model_selftest.f,izs_model_selftest,))
@@ -27,3 +28,12 @@ $(eval $(call sim_test,top_pending_write,$(TB_F),tb_top,+TEST=pending_write $(TO
 $(eval $(call sim_test,top_cfg_change,$(TB_F),tb_top,+TEST=cfg_change $(TOP_START)))
 $(eval $(call sim_test,top_counters,$(TB_F),tb_top,+TEST=counters $(TOP_START)))
 $(eval $(call sim_test,top_edge256,$(TB_F),tb_top,+TEST=edge256 $(TOP_START)))
+$(eval $(call sim_test,top_meet_stop,$(TB_F),tb_top,+TEST=meet_stop $(TOP_START)))
+$(eval $(call sim_test,top_stop_edge,$(TB_F),tb_top,+TEST=stop_edge $(TOP_START)))
+$(eval $(call sim_test,top_commit_edge,$(TB_F),tb_top,+TEST=commit_edge $(TOP_START)))
+$(eval $(call sim_test,top_spike,$(TB_F),tb_top,+TEST=spike $(TOP_START)))
+$(eval $(call sim_test,top_mem_errors,$(TB_F),tb_top,+TEST=mem_errors $(TOP_START)))
+$(eval $(call sim_test,top_shed_queued,$(TB_F),tb_top,+TEST=shed_queued $(TOP_START)))
+$(eval $(call sim_test,top_shed_fill,$(TB_F),tb_top,+TEST=shed_fill $(TOP_START)))
+$(eval $(call sim_test,top_kill_cold,$(TB_F),tb_top,+TEST=kill_cold $(TOP_START)))
+$(eval $(call sim_test,top_kill_drain,$(TB_F),tb_top,+TEST=kill_drain $(TOP_START)))
