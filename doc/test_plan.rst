@@ -129,6 +129,44 @@ Top-level directed tests
      - Lost frame tail and head, behaviour as the specification states.
    * - Register access
      - Every PSLVERR case, every meeting in the specification's table.
+   * - Commands and frame starts (``top_meet_stop``)
+     - One beam in passes 0 and 1. A ``FRAME_LO`` read is moved one edge per
+       frame across a frame start and returns the old count, then the new
+       one, with ``FRAME_HI`` zero. A mask change activates at frame 1,024,
+       which puts a configuration start at position 512 of pass-1 block 0,
+       so the job of pass-1 block 1 starts in its previous block. STOP is
+       written with a second COMMIT pending, RUN, STOP and COMMIT follow
+       while STOPPING, and the COMMIT activates at the end of the drain.
+       Records are bit-exact.
+   * - COMMIT on a boundary edge (``top_commit_edge``)
+     - The boundary's delay after the first beat of a frame is taken at
+       frame 0, and a COMMIT completes on the boundary edge of frame 1,024.
+       It must still be pending after that boundary.
+   * - STOP on a boundary edge (``top_stop_edge``)
+     - STOP completes on the boundary edge of frame 1,024 with a COMMIT
+       pending. The frame count read after it tells whether ingest began
+       the frame, and the activation, the records and ``CNT_MISSING`` must
+       agree with it.
+   * - Saturated S/N (``top_spike``)
+     - A noise-free beam with a one-sample spike at zero DM gives width-1
+       candidates with S/N 0xFFFF, bit-exact.
+   * - Memory errors (``top_mem_errors``)
+     - A write error on block 1's buffer makes jobs 1 and 2 MEM_ERR, a carry
+       read error starts one trial of job 1 cold, and a carry write error of
+       job 1 starts job 2 cold. Records are bit-exact and pulses in blocks 1
+       and 2 are found.
+   * - Hard shed of a queued job (``top_shed_queued``)
+     - One beam in every pass with the output held until a job still queued
+       is shed by the writer's reuse of its slot. A mask change at every
+       boundary gives every block its own data start. Every block is
+       accounted for by its summary or a SHED summary.
+   * - Kill and last fill (``top_kill_fill``, ``top_kill_cold``)
+     - The last burst of a job's last tile is held in memory, so the job is
+       killed with reads open when the writer opens block 3. In
+       ``top_kill_fill`` another held burst is let go so that a last tile
+       fill lands on the edge of the shed at block 5. In ``top_kill_cold``
+       the job after the killed one must start cold and read no carry
+       record.
 
 Random tests
 ------------
