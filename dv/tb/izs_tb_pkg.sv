@@ -820,7 +820,7 @@ package izs_tb_pkg;
           frames = 0;
         end
         "desc_loss", "stop_frame", "stop_shed", "stop_held", "kill_half": configure_control();
-        default: fail($sformatf("unknown test %s", test));
+        default: if (!cover_configure()) fail($sformatf("unknown test %s", test));
       endcase
       mem.latency = 300 + $urandom_range(0, 200);
       mem.jitter = $urandom_range(0, 150);
@@ -941,6 +941,7 @@ package izs_tb_pkg;
         "edge256": must_find(0, 2368, 4800.0, 2048, 40.0);
         default: ;
       endcase
+      cover_signal();
     endtask
 
     function void must_find(int beam, longint t0, real delay, int width, real snr);
@@ -1245,6 +1246,7 @@ package izs_tb_pkg;
       end while ((status[0] || status[3] || !status[4]) && cycle < wait_start + drain_limit);
       if (status[0] || status[3] || !status[4])
         fail($sformatf("not drained %0d cycles after STOP: STATUS %h", drain_limit, status));
+      model.drain_end();
       // records of the last jobs may still sit in the sink
       repeat (2000) @(posedge sif.clk);
       reg_read(RegCntBase(0), value);
@@ -1330,7 +1332,7 @@ package izs_tb_pkg;
           end
           if (!seen) fail("no width-256 candidate at a block edge");
         end
-        default: ;
+        default: cover_checks();
       endcase
     endfunction
 
@@ -1392,6 +1394,7 @@ package izs_tb_pkg;
         r.skip = $urandom_range(0, 20);
         mem.rules.push_back(r);
       end
+      cover_setup();
       if (stall_until > 0) begin
         sink.hold = 1;
         fork
@@ -1403,6 +1406,7 @@ package izs_tb_pkg;
       end
       if (test == "counters") counters_test();
       else if (control_test()) control_traffic();
+      else if (is_cover_test()) cover_test();
       else traffic(frames);
       $display("[%0d] input sent, stopping", cycle);
       finish();
@@ -1413,6 +1417,7 @@ package izs_tb_pkg;
     endtask
 
     `include "izs_tb_control.svh"
+    `include "izs_tb_cover_tests.svh"
   endclass
 
 endpackage
