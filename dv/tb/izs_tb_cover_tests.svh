@@ -379,7 +379,7 @@
     // The last burst of a tile is held in memory, so that its job is killed while the burst is
     // outstanding, and is released so that the fill ends on the edge of a shed.
     bit [39:0] hold_addr[$];
-    longint hold_until[$];  // memory cycle of the release, 0 while held without end
+    longint burst_release[$];  // memory cycle of the release, 0 while held without end
     bit hold_taken[$];
 
     function bit [39:0] last_burst(int slot, int region);
@@ -388,7 +388,7 @@
 
     function int add_hold(int slot, int region);
       hold_addr.push_back(last_burst(slot, region));
-      hold_until.push_back(0);
+      burst_release.push_back(0);
       hold_taken.push_back(0);
       return hold_addr.size() - 1;
     endfunction
@@ -415,7 +415,7 @@
               if (!hold_taken[h])
                 $display("[%0d] holding the read at %h", izs_tb_watch_pkg::now, b.addr);
               hold_taken[h] = 1;
-              b.ready_at = hold_until[h] == 0 ? longint'(1) << 61 : hold_until[h];
+              b.ready_at = burst_release[h] == 0 ? longint'(1) << 61 : burst_release[h];
             end
         end
       end
@@ -423,7 +423,7 @@
 
     task release_hold(int h, longint at);
       if (at < mem.cycle + 2) fail($sformatf("hold %0d released late", h));
-      hold_until[h] = at;
+      burst_release[h] = at;
       $display("[%0d] read at %h released for memory cycle %0d", izs_tb_watch_pkg::now, hold_addr[h], at);
     endtask
 
@@ -467,7 +467,7 @@
           reg_write(RegMask + 16'(4 * 5), gen.mask[0][5]);
           reg_write(RegCmd, CmdCommit);
         end
-        if (izs_tb_watch_pkg::kill_at.size() > 0 && hold_until[hold] == 0) begin
+        if (izs_tb_watch_pkg::kill_at.size() > 0 && burst_release[hold] == 0) begin
           release_hold(hold, mem.cycle + 200);
           fork
             count_carry_reads();
