@@ -106,31 +106,32 @@ Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` was run on the design with all eleven units joined in ``izs_top``
-(``MAX_BEAMS`` = 64, slow corner). It took 427 s and 6.7 GB on 4 threads.
+(``MAX_BEAMS`` = 64, slow corner), on the RTL with the timing changes below and the STOP
+drain, ring identity and kill changes of the scheduler. It took about 4 minutes on 8 threads
+and passed.
 
 ============================================ =================
 Figure                                       Value
 ============================================ =================
-Cells                                        985,363
-Registers                                    241,080
-Area                                         2,902,009 um^2
-Macros                                       1,362
-Setup slack, layout estimate                 -42 ps
-Setup slack, ideal clock, unbuffered         -1,102 ps
-RAMs over 4,096 bits built from flops        2
+Cells                                        993,825
+Registers                                    240,324
+Area                                         2,903,545 um^2
+Macros                                       1,364
+Setup slack, layout estimate                 +62 ps
+Setup slack, ideal clock, unbuffered         -922 ps
+RAMs over 4,096 bits built from flops        0
 ============================================ =================
 
-The macros are 492 of ``fakeram7_2048x39``, 324 of ``fakeram7_256x256``, 513 of
-``fakeram7_256x32``, 12 of ``fakeram_256x128``, 8 of ``fakeram7_64x256``, 7 of
-``fakeram_256x64`` and 6 of ``fakeram7_128x64``. They make up most of the area.
+The macros make up most of the area. The slack that counts is the layout estimate. The ideal
+clock figure takes every fan-out unbuffered, and its worst path runs from the write valid of
+the tree2 core through a fan-out of 40 to the flop rows of the small tree2 RAMs, which the
+buffering of the layout takes apart.
 
-These figures predate the timing changes in ``izs_tree2_buf``, ``izs_boxcar``,
-``izs_boxcar_lane`` and ``izs_div``. Each sub-bank of the tree2 buffers now keeps its own
-registered port select and fill hit, the boxcar prefix add and boxcar subtracts are split in
-two halves with a carry select, the serializer's last-slot flag is registered, and the
-divider's overflow compare is split over two cycles beside a trial subtract of four segments.
-``make synth`` has not finished on this RTL. Three runs were ended by the machine running out
-of memory, at about 6.2 GB, so there is no full-size figure for it yet.
+Four changes took the design from -131 ps to +62 ps. Each sub-bank of the tree2 buffers now
+keeps its own registered port select and fill hit, the boxcar prefix add and boxcar
+subtracts are split in two halves with a carry select, the serializer's last-slot flag is
+registered, and the divider's overflow compare is split over two cycles beside a trial
+subtract of four segments.
 
 The two units with the changes were synthesized alone at ``MAX_BEAMS`` = 64 with
 ``make pd-synth-tree2`` and ``make pd-synth-boxcar``, before and after the changes. Their ports
@@ -219,14 +220,15 @@ past 80,000 cells is now 5,400 s. Detailed routing was then started four times f
 global route with the same settings. The machine's out-of-memory handler stopped the first
 three (at 3.3, 2.0 and 1.5 GB, while other jobs held the rest of the 24 GB), and the fourth
 finished with the rest of the flow in 29 minutes, at a peak above 4 GB. The figures are the same as those of the
-earlier run at these settings below, because the RTL of ``izs_tree2`` has not changed since and
-the flow gives the same result for the same inputs.
+earlier run at these settings below, because the RTL of ``izs_tree2`` had not changed between
+them and the flow gives the same result for the same inputs. Both runs predate the sub-bank
+select change of the tree2 buffers, which has not been laid out.
 
 ``izs_tree1``, ``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` were synthesized (cell counts
 above) but not laid out. Each is past 100,000 cells, and on the shared machine ``izs_tree2``
 took 45 minutes to reach detailed routing, so none of them could be taken through layout in the
-time there was. ``izs_boxcar`` is the one whose synthesis estimate misses the clock (-79 ps at
-64 beams).
+time there was. ``izs_boxcar`` missed the synthesis estimate by 79 ps at 64 beams on commit
+``66b450f`` and meets it by 49 ps after the timing changes.
 
 Every run of the first set had no slew or load violation, and the unit test ``sched_flow``
 passed on the synthesized netlist of ``izs_sched``.
@@ -269,16 +271,6 @@ Halo 10 um, utilization 30%, 0.5       -23.6    40.3    781.5     2.0  163,938
 Unmet items
 -----------
 
-- ``make synth`` fails. The layout estimate misses the clock by 42 ps in the restoring divider
-  ``izs_div`` inside ``izs_boxcar`` (``u_boxcar.g_div[0].u_div``), from ``num_reg[23]`` to
-  ``g_stage[0].g_carry.rem_reg[53]``. The overflow compare of the numerator and the first
-  54-bit subtract and select share one cycle, 35 cells deep with 29 full adders in a ripple.
-  It is to be fixed in the RTL.
-- Two RAMs over 4,096 bits reached the full-size synthesis as flops instead of macros:
-  ``slot_mem`` of ``izs_tree1`` (128 x 80 bits, 16 read ports) and ``shed_first_reg`` of
-  ``izs_cand_out`` (256 x 32 bits). Both have since been rebuilt from RAM wrappers, and the unit
-  syntheses on commit ``66b450f`` list no such RAM (``izs_cand`` at 64 and 8 beams,
-  ``izs_tree1`` at 1 beam), but the full size has not been synthesized again here.
 - ``make pnr`` fails, on the items below. ``izs_tree2`` now meets every check, but its
   detailed routing was run from the saved global route after the first run hit its time limit,
   so it has not passed within one run of ``make pnr``.
@@ -286,7 +278,7 @@ Unmet items
   against 320 ps), the second, with the slew margin, misses hold at BC by 9.0 ps.
 - ``izs_tree1``, ``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` have not been laid out. Each
   stays past 100,000 cells at any ``MAX_BEAMS`` the specification allows, so each must be laid
-  out whole, and ``izs_boxcar`` misses the clock by 79 ps already in the synthesis estimate.
+  out whole. ``izs_boxcar`` alone met the synthesis estimate by 49 ps after the timing changes.
 - The equivalence check of ``izs_ingest`` ended with no answer after its 1,200 s budget.
 - The top-level test ``top_pass0`` has not run on a netlist of ``izs_top``. Its netlist was
   synthesized, but the simulator was stopped for memory while it built it. The target exists
