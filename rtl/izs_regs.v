@@ -123,6 +123,7 @@ module izs_regs #(
   reg run_req_reg;
   reg stop_req_reg;
   reg activate_reg;
+  reg commit_ending_reg;  // COMMIT completes this cycle
 
   // CHANGE FLAGS
   reg wr_remap_reg;
@@ -266,7 +267,9 @@ module izs_regs #(
   wire wr_pass_en = plain_write && !pending_reg && reg_word == 6'h03;
   wire wr_snr_thr = plain_write && !pending_reg && reg_word == 6'h04;
   wire wr_irq_status = plain_write && reg_word == 6'h0A;
-  wire activate = pending_reg && (ing_boundary || !running_reg);
+  // A COMMIT starts one cycle before its PREADY, so one that completes on the boundary cycle
+  // is already pending there. It must wait for the next boundary, as the APB master sees it.
+  wire activate = pending_reg && ((ing_boundary && !commit_ending_reg) || !running_reg);
 
   // APB RESPONSE
   always @(posedge clk) begin
@@ -382,6 +385,7 @@ module izs_regs #(
       run_req_reg <= 1'b0;
       stop_req_reg <= 1'b0;
       activate_reg <= 1'b0;
+      commit_ending_reg <= 1'b0;
       zdm_en_reg <= 1'b0;
       zdm_level_reg <= CTRL_LEVEL_RESET;
       dec_sum_reg <= 3'b000;
@@ -399,6 +403,7 @@ module izs_regs #(
       run_req_reg  <= cmd_run;
       stop_req_reg <= cmd_stop;
       activate_reg <= activate;
+      commit_ending_reg <= cmd_commit;
       if (cmd_run) begin
         running_reg  <= 1'b1;
         mem_base_reg <= {mem_base_hi_reg, mem_base_lo_reg, 12'h0};
