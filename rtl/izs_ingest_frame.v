@@ -86,6 +86,7 @@ module izs_ingest_frame #(
   reg active_reg;
   reg stop_reg;
   reg open_reg;
+  reg begun_reg;  // head spectrum began the open frame and is not yet taken
   reg [`IZS_BEAM_CNT_W-1:0] next_beam_reg;
   reg [`IZS_SAMPLE_W-1:0] frame_reg;
   reg [`IZS_SAMPLE_W-1:0] count_reg;
@@ -165,7 +166,15 @@ module izs_ingest_frame #(
     count_bad = 1'b0;
     if (state_reg == ST_FRAME && slot_free) begin
       if (stop_reg) begin
-        if (tail_left) begin
+        // The spectrum that began the frame stays at the head until its slot comes, so a STOP
+        // that lands between the frame start and the take must still take it.
+        if (begun_reg && desc_valid && beam_wide == next_beam_reg) begin
+          pop = 1'b1;
+          take = 1'b1;
+          emit = 1'b1;
+          emit_dead = desc_kind != KIND_DATA;
+          emit_beam = desc_beam;
+        end else if (tail_left) begin
           emit = 1'b1;
           fill = 1'b1;
         end
@@ -215,6 +224,7 @@ module izs_ingest_frame #(
       active_reg <= 1'b0;
       stop_reg <= 1'b0;
       open_reg <= 1'b0;
+      begun_reg <= 1'b0;
       next_beam_reg <= {`IZS_BEAM_CNT_W{1'b0}};
       frame_reg <= {`IZS_SAMPLE_W{1'b0}};
       count_reg <= {`IZS_SAMPLE_W{1'b0}};
@@ -228,6 +238,7 @@ module izs_ingest_frame #(
       if (cfg_run_req) begin
         active_reg <= 1'b1;
         open_reg <= 1'b0;
+        begun_reg <= 1'b0;
         next_beam_reg <= {`IZS_BEAM_CNT_W{1'b0}};
         count_reg <= {`IZS_SAMPLE_W{1'b0}};
       end
@@ -240,8 +251,12 @@ module izs_ingest_frame #(
           if (fill || take) begin
             next_beam_reg <= {1'b0, emit_beam} + 1'b1;
           end
+          if (pop) begin
+            begun_reg <= 1'b0;
+          end
           if (start_frame) begin
             open_reg <= 1'b1;
+            begun_reg <= 1'b1;
             next_beam_reg <= {`IZS_BEAM_CNT_W{1'b0}};
             frame_reg <= count_reg;
             count_reg <= count_reg + 1'b1;
