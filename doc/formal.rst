@@ -222,8 +222,14 @@ After the STOP drain, the buffer identity and the hard-shed mask went into
 the scheduler and the fetcher, ``formal-sched-bmc`` (33 s),
 ``formal-rdma-ids`` (165 s) and ``formal-rdma-place`` (161 s) were run
 again and passed, and so did the eight ``formal_sva_sched_*`` and
-``formal_sva_rdma_*`` tests. The FIFO, tree2 and register tasks, whose
-units did not change, were not run again.
+``formal_sva_rdma_*`` tests. After the sub-bank select change of the tree2
+buffers, ``formal-tree2-prove``, ``formal-tree2-cover``,
+``formal-tree2-core`` and ``formal-tree2-drain`` and the two
+``formal_sva_tree2_*`` tests were run again and passed. After the change
+that holds a COMMIT completing on the boundary cycle for the next
+boundary, ``formal-regs-prove`` (8 s) and the two ``formal_sva_regs_*``
+tests passed. The FIFO tasks, whose units did not change, were not run
+again before the full run of ``make formal`` in CI.
 
 Before the proofs were trusted, each harness was run on copies of the RTL
 with one planted fault: a swapped word order, a pointer without wrap, a
