@@ -489,7 +489,9 @@ module izs_cand #(
         job_storm_reg  <= 1'b0;
         job_tiles_reg  <= 6'd0;
       end else begin
-        if (job_finish || skip_done || retire) begin
+        // A killed job whose last tile passes the lanes also reaches its finish. It stays active
+        // until the retire, because only the retire returns its tag to the scheduler.
+        if ((job_finish && !job_killed) || skip_done || retire) begin
           job_active_reg <= 1'b0;
         end
         if (tile_end) begin
