@@ -26,6 +26,7 @@ module izs_rdma #(
 
     // HARD SHED
     input wire [(1<<`IZS_TAG_W)-1:0] hk_mask,
+    input wire [(1<<`IZS_TAG_W)-1:0] cold_mask,
     input wire                       kill_valid,
     input wire [     `IZS_TAG_W-1:0] kill_tag,
 
@@ -228,7 +229,7 @@ module izs_rdma #(
 
   wire tile_killed = killed_reg[tile_tag] || hk_mask[tile_tag];
   wire carry_killed = killed_reg[carry_tag] || hk_mask[carry_tag];
-  wire carry_skip = carry_cold || carry_killed;
+  wire carry_skip = carry_cold || carry_killed || cold_mask[carry_tag];
 
   // BASE ADDRESSES
   reg [PAGE_W-1:0] mem_page_reg;

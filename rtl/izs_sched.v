@@ -84,6 +84,7 @@ module izs_sched #(
 
     // HARD SHED TO THE FETCHER
     output wire [(1<<`IZS_TAG_W)-1:0] hk_mask,
+    output wire [(1<<`IZS_TAG_W)-1:0] cold_mask,
 
     // UNIT STATUS
     input wire ing_idle,
@@ -238,6 +239,25 @@ module izs_sched #(
       kill_now_mask[kill_prev_tag] = 1'b1;
     end
   end
+
+  // started successor of the latest shed job
+  wire [3:0] succ_blk = shed_prev ? wb_blk[3:0] - 4'd2 : wb_blk[3:0] - 4'd3;
+  wire [JS_W-1:0] succ_job = {wb_sp, succ_blk[1:0]};
+  reg succ_hit;
+  reg [TAG_W-1:0] succ_tag;
+
+  always @* begin
+    succ_hit = 1'b0;
+    succ_tag = {TAG_W{1'b0}};
+    for (t = 0; t < TAGS; t = t + 1) begin
+      if (tag_run_reg[t] && tag_job_reg[t] == succ_job && tag_gen_reg[t] == succ_blk[3:2]) begin
+        succ_hit = 1'b1;
+        succ_tag = t[TAG_W-1:0];
+      end
+    end
+  end
+
+  wire succ_late_cold = open_shed_any && (kill_cur_now || kill_prev_now) && succ_hit;
 
   // REOPENED OVERLAPS
   // The writer may open block m + 3 while block m is still open, which takes the buffer that
@@ -637,6 +657,25 @@ module izs_sched #(
 
   assign hk_mask = hk_mask_reg;
 
+  // LATE COLD STARTS
+  // A kill can come after the next job of the same stream has started warm. That job is marked
+  // here, and the fetcher skips every carry read of it that is not yet issued. The stream's
+  // cold flag is then left alone, because it belongs to the job after the marked one.
+  reg [TAGS-1:0] cold_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cold_mask_reg <= {TAGS{1'b0}};
+    end else begin
+      cold_mask_reg <= cold_mask_reg & ~tag_start_mask;
+      if (succ_late_cold) begin
+        cold_mask_reg[succ_tag] <= 1'b1;
+      end
+    end
+  end
+
+  assign cold_mask = cold_mask_reg;
+
   // STREAM HISTORY
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -649,7 +688,7 @@ module izs_sched #(
       if (cwerr_valid) begin
         cold_next_reg[{cwerr_beam[BW-1:0], cwerr_pass}] <= 1'b1;
       end
-      if (open_shed_any || rel_shed) begin
+      if ((open_shed_any && !succ_late_cold) || rel_shed) begin
         cold_next_reg[wb_sp] <= 1'b1;
       end
       if (walk_shed) begin

@@ -326,6 +326,7 @@ module izs_top #(
   wire [`IZS_LANES*4-1:0] bx_width;
   wire [`IZS_LANES*`IZS_SNR_W-1:0] bx_snr;
   wire [(1<<`IZS_TAG_W)-1:0] hk_mask;
+  wire [(1<<`IZS_TAG_W)-1:0] cold_mask;
   wire ing_idle;
   wire scr_idle;
   wire t1_idle;
@@ -679,6 +680,7 @@ module izs_top #(
       .kill_tag(kill_tag),
       .kill_tiles(kill_tiles),
       .hk_mask(hk_mask),
+      .cold_mask(cold_mask),
       .ing_idle(ing_idle),
       .scr_idle(scr_idle),
       .t1_idle(t1_idle),
@@ -710,6 +712,7 @@ module izs_top #(
       .tc_last_tile(tc_last_tile),
       .tc_cold(tc_cold),
       .hk_mask(hk_mask),
+      .cold_mask(cold_mask),
       .kill_valid(kill_valid),
       .kill_tag(kill_tag),
       .rf_valid(rf_valid),

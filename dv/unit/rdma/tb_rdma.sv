@@ -116,6 +116,7 @@ module tb_rdma;
       .tc_last_tile(tc_last_tile),
       .tc_cold(tc_cold),
       .hk_mask(hk_mask),
+      .cold_mask(16'd0),
       .kill_valid(kill_valid),
       .kill_tag(kill_tag),
       .rf_valid(rf_valid),

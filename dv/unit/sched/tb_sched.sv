@@ -191,6 +191,7 @@ module tb_sched;
       .kill_tag(kill_tag),
       .kill_tiles(kill_tiles),
       .hk_mask(hk_mask),
+      .cold_mask(),
       .ing_idle(!unit_busy[0]),
       .scr_idle(!unit_busy[1]),
       .t1_idle(!unit_busy[2]),
