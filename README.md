@@ -121,21 +121,16 @@ Each line is a missed target, a failing test kept in the suite, or a feature not
 - `make coverage` is not run in CI, because its Verilator builds and runs take about 30
   minutes. Its last full run failed on 15 cover points that no test reached. Each of them now
   has a top-level test (see `doc/test_plan.rst`), and the full run has not been repeated.
-  Three of them, COMMIT and STOP completing on a boundary edge and a kill with reads open,
-  are reached only by tests that fail on the design issues below, and only passing runs
-  count, so they stay unmet until those issues are fixed.
+  Two of them, COMMIT and STOP completing on a boundary edge, are reached only by tests that
+  fail on the design issues below, and only passing runs count, so they stay unmet until
+  those issues are fixed. A kill with reads open is reached by `top_kill_cold` and
+  `top_kill_drain`, which now pass, and the coverage run has not been repeated since.
 - A COMMIT that completes on the boundary edge activates at that boundary, where the
   specification has it wait for the next one (`top_commit_edge`).
 - A STOP that completes on the boundary edge counts the new frame as begun, yet replaces the
   spectrum that began it with a dead fill and counts it in `CNT_MISSING` (`top_stop_edge`).
   The specification allows either the frame begun with its spectrum or the spectrum
   discarded with the frame count unchanged.
-- After a running job is killed, the next job of its beam and pass reads carry records
-  instead of starting cold (`top_kill_cold`). Records that the killed job never wrote then
-  give false candidates.
-- After a job is killed while one of its reads is outstanding, the next STOP does not end
-  its drain. STATUS still shows RUNNING and STOPPING 3,000,000 cycles after STOP, 2.6 M
-  cycles after the last job finished (`top_kill_drain`).
 - Mutant M16 is waived on an argument from the code, without an equivalence proof.
 - A wide pulse at S/N 10 gives survivors over hundreds of trials, which fill the 32-record cap
   of its job (STORM) and can hide another pulse in the same job (`make accuracy`).
