@@ -160,13 +160,15 @@ Top-level directed tests
        is shed by the writer's reuse of its slot. A mask change at every
        boundary gives every block its own data start. Every block is
        accounted for by its summary or a SHED summary.
-   * - Kill and last fill (``top_kill_fill``, ``top_kill_cold``)
-     - The last burst of a job's last tile is held in memory, so the job is
-       killed with reads open when the writer opens block 3. In
-       ``top_kill_fill`` another held burst is let go so that a last tile
-       fill lands on the edge of the shed at block 5. In ``top_kill_cold``
-       the job after the killed one must start cold and read no carry
-       record.
+   * - Kill and last fill (``top_shed_fill``, ``top_kill_cold``, ``top_kill_drain``)
+     - The last burst of a job's last tile is held in memory. In
+       ``top_shed_fill`` it is let go so that a last tile fill lands on the
+       edge of a shed. In ``top_kill_cold`` and ``top_kill_drain`` it is
+       held until the writer opens block 3 and kills the job with the read
+       open. In ``top_kill_cold`` the job after the killed one must start
+       cold and read no carry record. In ``top_kill_drain`` block 1 has a
+       data start of its own, so only the drain is tested, and STOP must end
+       after the last job.
 
 Drops, drains and kills
 -----------------------
