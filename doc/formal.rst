@@ -228,8 +228,15 @@ buffers, ``formal-tree2-prove``, ``formal-tree2-cover``,
 ``formal_sva_tree2_*`` tests were run again and passed. After the change
 that holds a COMMIT completing on the boundary cycle for the next
 boundary, ``formal-regs-prove`` (8 s) and the two ``formal_sva_regs_*``
-tests passed. The FIFO tasks, whose units did not change, were not run
-again before the full run of ``make formal`` in CI.
+tests passed. After the kill fixes in the scheduler, the fetcher and the
+candidate unit, ``formal-sched-bmc`` (24 s), ``formal-rdma-ids`` (73 s) and
+``formal-rdma-place`` (86 s) and the eight ``formal_sva_sched_*`` and
+``formal_sva_rdma_*`` tests passed again.
+
+The last whole run of ``make formal``, on the final RTL inside ``.ci/run``
+beside the simulator, mutant and coverage steps, passed all 15 proof tasks
+and all 15 simulation forms in 676 s. The longest task, ``ram_d12``, took
+255 s of its 400 s limit.
 
 Before the proofs were trusted, each harness was run on copies of the RTL
 with one planted fault: a swapped word order, a pointer without wrap, a
