@@ -212,7 +212,7 @@ while valid is high and ready is low.
    * - ``s_apb_paddr``
      - in
      - 16
-     - byte address, bits 1:0 ignored
+     - byte address, bits 1:0 zero (see Access errors)
    * - ``s_apb_pwdata``
      - in
      - 32
