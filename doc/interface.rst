@@ -1307,9 +1307,10 @@ one 8-beat burst:
    CARRY_BASE = MEM_BASE + MAX_BEAMS * 2^25
    address    = CARRY_BASE + b * 2^20 + p * 2^18 + T * 2^8
 
-The record holds the detrend chains, the boxcar run and prefix history,
-and the selection state of one trial. Its content is the block's own and
-is not checked by a testbench. A cold start reads no carry record.
+The record holds the detrend chains and the boxcar run and prefix history
+of one trial. Selection needs no carry, because it looks at no other
+block. The content is the block's own and is not checked by a testbench.
+A cold start reads no carry record.
 
 Addresses wrap modulo 2^40.
 
@@ -1335,8 +1336,8 @@ Errors
    * - Read error on tile data
      - The job is MEM_ERR and the 32 trials of that tile are not searched.
        Their detrend chains are written back as loaded, and their boxcar
-       run and selection state empty. The next block reads its own data
-       and comes out unflagged.
+       run empty. The next block reads its own data and comes out
+       unflagged.
    * - Read error on a carry record
      - That trial starts cold, so the job is COLD.
    * - Write error on a block buffer
