@@ -75,15 +75,15 @@ Units
      - REMAP and MASK in two banks each
    * - ``izs_ingest``
      - length checks, frame tracking, dead fill, mask, zero-DM, monotonic
-       remap onto 1,024 rows, data-start and close tokens
+       remap onto 1,024 rows, live-row count, data-start and close tokens
      - input FIFO of ``MAX_BEAMS`` spectra, row assembly buffer
    * - ``izs_scrunch``
      - pass-0 pass-through, decimation by 2, 4 and 8 with per-beam phase,
        block and position numbering
      - three 1,024-row accumulators per beam
    * - ``izs_tree1``
-     - stages 1 to 5 in 32 subbands on 16 butterfly lanes, live-count tree,
-       skip of trials below 512 in passes 1 to 3
+     - stages 1 to 5 in 32 subbands on 16 butterfly lanes, skip of trials
+       below 512 in passes 1 to 3
      - delay lines per (beam, pass)
    * - ``izs_wdma``
      - corner turn into 512-byte bursts, AXI write channels, carry
