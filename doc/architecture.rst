@@ -200,6 +200,12 @@ write their carry records, from zeros or from data read before the kill.
 Nothing reads them, because the next job of that (beam, pass) starts
 cold.
 
+A kill can also reach a job whose successor in the same (beam, pass) has
+already started warm. sched then sets the successor's tag in ``cold_mask``
+until that tag starts its next job, and rdma skips every carry read of the
+successor not yet issued, so those trials start cold. A carry read issued
+before the kill is not undone (see the known issues in the README).
+
 tree2 holds two tile buffers. Each buffer is 32 row banks, and each row
 bank is four single-port sub-banks of 512 x 20 bits interleaved by sample
 index mod 4. Compute alternates a read cycle and a write cycle. A read
