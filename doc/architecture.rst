@@ -392,7 +392,7 @@ low. Widths come from ``rtl/izs_defs.vh``.
      - Kind
      - Carries
    * - ``cfg_*``
-     - regs, every unit
+     - regs, ingest, sched, wdma, rdma, detrend
      - level
      - active configuration, RUN and STOP pulses, activation pulse with the
        row-content change flags
@@ -431,26 +431,36 @@ low. Widths come from ``rtl/izs_defs.vh``.
      - sched, rdma
      - valid, ready
      - one tile command with slots, valid range and cold flag
-   * - ``rf_*``, ``rerr_*``
+   * - ``rf_*``
      - rdma, sched
      - pulse
-     - tile fill complete, tile read error
+     - tile fill complete
    * - ``jd_*``
-     - sched, cand
+     - sched, detrend
      - valid, ready
-     - job descriptor in job order
+     - job descriptor in job order, passed on as ``dt_jd_*`` to boxcar and
+       ``bx_jd_*`` to cand
    * - ``jc_*``
      - cand, sched
      - pulse
      - job complete (summary sent)
-   * - ``sh_*``, ``kill_*``
+   * - ``sh_*``
      - sched, cand
      - pulse
-     - job shed, running job killed with its final tile count
+     - job shed
+   * - ``kill_*``
+     - sched, rdma, detrend, cand
+     - pulse
+     - running job killed, with its final tile count
    * - ``hk_mask``
      - sched, rdma
      - level
      - tags killed by a hard shed in the cycle before
+   * - ``cold_mask``
+     - sched, rdma
+     - level
+     - started jobs whose predecessor was killed, whose carry reads not yet
+       issued are skipped
    * - ``*_idle``
      - every unit, sched
      - level
@@ -464,19 +474,29 @@ low. Widths come from ``rtl/izs_defs.vh``.
      - level
      - halves of the next fill buffer that may be written
    * - ``cr_*``
-     - rdma, back end
+     - rdma, detrend
      - valid, ready
-     - carry records in trial order, or a cold or error marker
+     - carry records in trial order, or a cold or error marker, with the
+       boxcar beats passed on as ``dt_cr_*``
    * - ``l2_*``
      - tree2, detrend
      - valid, ready
      - 8 lanes of 20-bit level-2 samples, one round of 1,024 samples
-   * - ``cw_*``
-     - back end, wdma
+   * - ``dt_*``
+     - detrend, boxcar
      - valid, ready
-     - carry record write beats with their address
-   * - ``cw_err``, ``cwerr_*``
-     - wdma, back end, sched
+     - detrended samples y and sigma per lane with the search flags
+   * - ``bx_*``
+     - boxcar, cand
+     - valid, ready
+     - events per lane with width index and S/N
+   * - ``cw_*``
+     - boxcar, wdma
+     - valid, ready
+     - carry record write beats with their address, detrend's beats
+       arriving as ``dt_cw_*``
+   * - ``cwerr_*``
+     - wdma, sched
      - pulse
      - carry write failed, next job of that (beam, pass) starts cold
    * - ``m_axis_cand_*``
