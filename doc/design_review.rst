@@ -181,4 +181,4 @@ revised architecture added the last six rows.
        and lowering every S/N by the same.
      - serious
      - The factor is sqrt(pi/2), 20534 in Q2.14.
-     - ``make accuracy`` (sigma against NumPy on pure noise, 0.990 to 1.006)
+     - ``make accuracy`` (robust sigma over the standard deviation of the noise, 0.992 to 0.995)
