@@ -70,7 +70,7 @@ revised architecture added the last six rows.
      - Buffers free when the last tile is filled, a running job shed by the
        writer gets no more fills, consecutive sheds share one summary, and
        cand drops records only before a job's first one.
-     - ``top_stall``, ``back_out_stall``, ``sched_hard``, ring ownership assertions in the scheduler checker
+     - ``top_shed_queued`` (hard shed of a queued job), ``top_kill_cold`` (kill of a running job with reads open), ``top_stall`` (every block accounted for, though the test does not require a shed), ``back_out_stall``, ``sched_hard``, ring ownership assertions in the scheduler checker
    * - R7
      - Two COMMITs five cycles apart while idle swap onto a half-refilled
        bank, and a COMMIT in the first cycle after reset activates
