@@ -112,7 +112,7 @@ revised architecture added the last six rows.
      - The equivalent window is the hardware's own, 2,000 samples centred
        1.5 x 2,000 behind the sample, and warm-up is excluded and stated.
        The margin stays thin.
-     - ``make accuracy`` (baseline comparison; the target is missed, see the README)
+     - ``make accuracy`` (baseline comparison; the target is missed, see the README), ``make accuracy-baseline-twin``
    * - R12
      - The tree's delays depart from the linear sweep by up to 1.7 samples,
        so a width-1 pulse keeps about 0.69 of its brute-force S/N and most
@@ -120,7 +120,7 @@ revised architecture added the last six rows.
      - serious
      - None within the tree the requirements fix. It is stated as a limit,
        and intra-subband delay correction is later work.
-     - ``make accuracy`` (recovery and S/N ratio per width and pass; the target is missed, see the README)
+     - ``make accuracy`` (recovery and S/N ratio per width and pass; the target is missed, see the README), ``make accuracy-narrow`` (width-1 S/N kept per trial)
    * - R13
      - The drain frees the upper half of a shared buffer only in its last
        round, so a tile turns around in 5,400 to 5,800 cycles, not 5,120.
