@@ -100,6 +100,13 @@ clean:
 mutants:
 	python3 scripts/run_mutants.py --root $(BUILD)/mutants --seed $(SEED) --jobs $(TEST_JOBS)
 
+# DOCUMENT CHECK
+# Ports, registers, records and memory layout of the specification against the RTL and the
+# register header, and the design review's covering tests against the test list.
+.PHONY: doc-check
+doc-check:
+	@python3 scripts/doc_check.py --tests "$(TESTS)" --formal "$(FORMAL_PROOFS)"
+
 # OUTSIDE CI
 -include dv/accuracy/accuracy.mk
 -include dv/perf/perf.mk
