@@ -425,8 +425,8 @@ low. Widths come from ``rtl/izs_defs.vh``.
    * - ``wb_*``
      - wdma, sched
      - valid, ready
-     - block OPEN and DONE events with start, end, live count and write
-       error
+     - block OPEN and DONE events with data start, end position, live
+       count, any-live flag, threshold and write error
    * - ``tc_*``
      - sched, rdma
      - valid, ready
