@@ -11,6 +11,7 @@ DEFS = "rtl/izs_defs.vh"
 REGS = "rtl/izs_regs.v"
 HEADER = "include/izs_regs.h"
 KNOWN = "dv/known_issues.txt"
+COVER = "dv/coverage/izs_cover.sv"
 MAKE_FILES = ["Makefile", "dv/accuracy/accuracy.mk", "dv/perf/perf.mk", "dv/coverage/coverage.mk",
               "formal/formal.mk", "tools/flow.mk", "tools/pd.mk"]
 
@@ -446,6 +447,7 @@ def check_review(tests, formal):
                 targets.update(match.group(1).split())
     targets.update(f"formal-{entry.split(':')[0]}-{entry.split(':')[2]}" for entry in formal)
     failing = {line.split()[0] for line in read(KNOWN).split("\n") if line.strip()}
+    cover_points = set(re.findall(r"^\s*(c_\w+)\s*:", read(COVER), re.M))
     rows = find_table(list_tables(read(REVIEW)), "Izmir-SPS design review",
                       header=["#", "Failing case", "Severity", "Fix or reason for none", "Covered by"])
     named = 0
@@ -465,7 +467,10 @@ def check_review(tests, formal):
                 fail(f"{row[0]}: make target {target} does not exist")
         for case in cases:
             named += 1
-            if case not in tests and case not in targets:
+            if case.startswith("c_"):
+                if case not in cover_points:
+                    fail(f"{row[0]}: cover point {case} is not in {COVER}")
+            elif case not in tests and case not in targets:
                 fail(f"{row[0]}: {case} is neither a test of make test-list nor a make target")
             elif case in failing:
                 fail(f"{row[0]}: {case} is listed as failing in {KNOWN}")
