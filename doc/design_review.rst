@@ -166,7 +166,7 @@ revised architecture added the last six rows.
      - serious
      - Writes to shadowed registers and tables while COMMIT_PENDING end in
        PSLVERR and change nothing.
-     - ``top_pending_write``, ``regs_basic``
+     - ``top_pending_write``, ``regs_basic``; a write in the activation cycle itself (cover point ``c_meet_shadow_write_at_activation``) was not reached in the last coverage run
    * - R19
      - Soft shed takes the oldest queued job of the highest enabled pass.
        When that pass has no queued job, nothing is shed and the beam stays
