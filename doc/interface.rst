@@ -495,7 +495,7 @@ cases:
 * STOP while not RUNNING, or while STOPPING.
 
 Reads of shadowed registers and tables return the shadow copy. Reads never
-fail except on unmapped addresses.
+fail except on unmapped or misaligned addresses.
 
 Configuration
 -------------
