@@ -88,10 +88,6 @@ def verilog_number(text):
     return int(text, 0)
 
 
-def c_number(text):
-    return int(re.sub(r"[uUlL]+$", "", text.strip()), 0)
-
-
 def defines(text):
     values = {}
     for name, value in re.findall(r"^`define\s+(\w+)\s+(.+?)\s*$", text, re.M):
