@@ -397,9 +397,10 @@ low. Widths come from ``rtl/izs_defs.vh``.
      - active configuration, RUN and STOP pulses, activation pulse with the
        row-content change flags
    * - ``ing_boundary``
-     - ingest, regs
+     - ingest, regs and sched
      - pulse
-     - ingest is about to process the first spectrum of frame 1,024n
+     - ingest is about to process the first spectrum of frame 1,024n, which
+       activates a pending COMMIT and starts the soft-shed walk
    * - ``remap_rd_*``, ``mask_rd_*``
      - ingest, regs
      - RAM read
