@@ -181,9 +181,10 @@ buffer means that the writer has already opened block m + 4 there, and
 the block is shed instead of released. The writer's descriptor, done and
 event queues hold fewer than 16 closed blocks whose DONE sched has not
 taken, so the last open of a buffer can never be 16 blocks ahead of the
-DONE it is matched against, and the scheduler checker asserts it. No
-order between the writer's DONE of block m and its OPEN of block m + 4
-is assumed.
+DONE it is matched against. The scheduler checker asserts it, but only
+the scheduler's unit tests bind that checker, and their block events come
+from the testbench, not from wdma. No order between the writer's DONE of
+block m and its OPEN of block m + 4 is assumed.
 
 A hard shed of a running job reaches rdma in the cycle after sched takes
 the writer's open event, as a mask of killed tags that bypasses the tile
