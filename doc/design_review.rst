@@ -70,7 +70,7 @@ revised architecture added the last six rows.
      - Buffers free when the last tile is filled, a running job shed by the
        writer gets no more fills, consecutive sheds share one summary, and
        cand drops records only before a job's first one.
-     - ``top_shed_queued`` (hard shed of a queued job), ``top_kill_cold`` (kill of a running job with reads open), ``top_stall`` (every block accounted for, though the test does not require a shed), ``back_out_stall``, ``sched_hard``, ring ownership assertions in the scheduler checker
+     - ``top_shed_queued`` (hard shed of a queued job), ``top_kill_cold`` (kill of a running job with reads open), ``top_stall`` (every block accounted for, though the test does not require a shed), ``back_out_stall``, ``sched_hard``, ring ownership assertions in the scheduler checker (bound in the scheduler's unit tests only)
    * - R7
      - Two COMMITs five cycles apart while idle swap onto a half-refilled
        bank, and a COMMIT in the first cycle after reset activates
@@ -78,7 +78,7 @@ revised architecture added the last six rows.
      - serious
      - Table accesses and ``CMD`` writes wait during a refill or the reset
        clear, and a COMMIT while one is pending ends in PSLVERR.
-     - ``regs_tables``, no-swap-during-refill assertion in the register checker
+     - ``regs_tables``, no-swap-during-refill assertion in the register checker (bound in the register and ingest unit tests only)
    * - R8
      - SLVERR on the last burst of a tile zeroes samples that detrend to
        about -1,024 row means, enter the boxcar ring and carry into the next
