@@ -75,15 +75,15 @@ Units
      - REMAP and MASK in two banks each
    * - ``izs_ingest``
      - length checks, frame tracking, dead fill, mask, zero-DM, monotonic
-       remap onto 1,024 rows, data-start and close tokens
+       remap onto 1,024 rows, live-row count, data-start and close tokens
      - input FIFO of ``MAX_BEAMS`` spectra, row assembly buffer
    * - ``izs_scrunch``
      - pass-0 pass-through, decimation by 2, 4 and 8 with per-beam phase,
        block and position numbering
      - three 1,024-row accumulators per beam
    * - ``izs_tree1``
-     - stages 1 to 5 in 32 subbands on 16 butterfly lanes, live-count tree,
-       skip of trials below 512 in passes 1 to 3
+     - stages 1 to 5 in 32 subbands on 16 butterfly lanes, skip of trials
+       below 512 in passes 1 to 3
      - delay lines per (beam, pass)
    * - ``izs_wdma``
      - corner turn into 512-byte bursts, AXI write channels, carry
@@ -181,9 +181,10 @@ buffer means that the writer has already opened block m + 4 there, and
 the block is shed instead of released. The writer's descriptor, done and
 event queues hold fewer than 16 closed blocks whose DONE sched has not
 taken, so the last open of a buffer can never be 16 blocks ahead of the
-DONE it is matched against, and the scheduler checker asserts it. No
-order between the writer's DONE of block m and its OPEN of block m + 4
-is assumed.
+DONE it is matched against. The scheduler checker asserts it, but only
+the scheduler's unit tests bind that checker, and their block events come
+from the testbench, not from wdma. No order between the writer's DONE of
+block m and its OPEN of block m + 4 is assumed.
 
 A hard shed of a running job reaches rdma in the cycle after sched takes
 the writer's open event, as a mask of killed tags that bypasses the tile
@@ -199,6 +200,12 @@ the killed job that detrend stores before the notice reaches it still
 write their carry records, from zeros or from data read before the kill.
 Nothing reads them, because the next job of that (beam, pass) starts
 cold.
+
+A kill can also reach a job whose successor in the same (beam, pass) has
+already started warm. sched then sets the successor's tag in ``cold_mask``
+until that tag starts its next job, and rdma skips every carry read of the
+successor not yet issued, so those trials start cold. A carry read issued
+before the kill is not undone (see the known issues in the README).
 
 tree2 holds two tile buffers. Each buffer is 32 row banks, and each row
 bank is four single-port sub-banks of 512 x 20 bits interleaved by sample
@@ -386,14 +393,15 @@ low. Widths come from ``rtl/izs_defs.vh``.
      - Kind
      - Carries
    * - ``cfg_*``
-     - regs, every unit
+     - regs, ingest, sched, wdma, rdma, detrend
      - level
      - active configuration, RUN and STOP pulses, activation pulse with the
        row-content change flags
    * - ``ing_boundary``
-     - ingest, regs
+     - ingest, regs and sched
      - pulse
-     - ingest is about to process the first spectrum of frame 1,024n
+     - ingest is about to process the first spectrum of frame 1,024n, which
+       activates a pending COMMIT and starts the soft-shed walk
    * - ``remap_rd_*``, ``mask_rd_*``
      - ingest, regs
      - RAM read
@@ -419,32 +427,42 @@ low. Widths come from ``rtl/izs_defs.vh``.
    * - ``wb_*``
      - wdma, sched
      - valid, ready
-     - block OPEN and DONE events with start, end, live count and write
-       error
+     - block OPEN and DONE events with data start, end position, live
+       count, any-live flag, threshold and write error
    * - ``tc_*``
      - sched, rdma
      - valid, ready
      - one tile command with slots, valid range and cold flag
-   * - ``rf_*``, ``rerr_*``
+   * - ``rf_*``
      - rdma, sched
      - pulse
-     - tile fill complete, tile read error
+     - tile fill complete
    * - ``jd_*``
-     - sched, cand
+     - sched, detrend
      - valid, ready
-     - job descriptor in job order
+     - job descriptor in job order, passed on as ``dt_jd_*`` to boxcar and
+       ``bx_jd_*`` to cand
    * - ``jc_*``
      - cand, sched
      - pulse
      - job complete (summary sent)
-   * - ``sh_*``, ``kill_*``
+   * - ``sh_*``
      - sched, cand
      - pulse
-     - job shed, running job killed with its final tile count
+     - job shed
+   * - ``kill_*``
+     - sched, rdma, detrend, cand
+     - pulse
+     - running job killed, with its final tile count
    * - ``hk_mask``
      - sched, rdma
      - level
      - tags killed by a hard shed in the cycle before
+   * - ``cold_mask``
+     - sched, rdma
+     - level
+     - started jobs whose predecessor was killed, whose carry reads not yet
+       issued are skipped
    * - ``*_idle``
      - every unit, sched
      - level
@@ -458,19 +476,29 @@ low. Widths come from ``rtl/izs_defs.vh``.
      - level
      - halves of the next fill buffer that may be written
    * - ``cr_*``
-     - rdma, back end
+     - rdma, detrend
      - valid, ready
-     - carry records in trial order, or a cold or error marker
+     - carry records in trial order, or a cold or error marker, with the
+       boxcar beats passed on as ``dt_cr_*``
    * - ``l2_*``
      - tree2, detrend
      - valid, ready
      - 8 lanes of 20-bit level-2 samples, one round of 1,024 samples
-   * - ``cw_*``
-     - back end, wdma
+   * - ``dt_*``
+     - detrend, boxcar
      - valid, ready
-     - carry record write beats with their address
-   * - ``cw_err``, ``cwerr_*``
-     - wdma, back end, sched
+     - detrended samples y and sigma per lane with the search flags
+   * - ``bx_*``
+     - boxcar, cand
+     - valid, ready
+     - events per lane with width index and S/N
+   * - ``cw_*``
+     - boxcar, wdma
+     - valid, ready
+     - carry record write beats with their address, detrend's beats
+       arriving as ``dt_cw_*``
+   * - ``cwerr_*``
+     - wdma, sched
      - pulse
      - carry write failed, next job of that (beam, pass) starts cold
    * - ``m_axis_cand_*``

@@ -26,7 +26,7 @@ revised architecture added the last six rows.
      - Each row bank is four sub-banks interleaved by sample index, read and
        write cycles alternate, and the shifted upper stream is realigned
        from the previous word.
-     - ``tree2_stream`` (5,136 compute cycles per tile, tile period 5,656), ``make perf`` for tree2 utilization at full load
+     - ``tree2_stream`` (5,136 compute cycles per tile, tile period 5,656), ``make perf`` for tree2 utilization at full load (last run on an earlier RTL)
    * - R2
      - At 64 beams with all passes, every eighth frame needs four trees per
        beam, 640 cycles per 491.5-cycle slot. The backlog reaches 20 spectra
@@ -35,7 +35,7 @@ revised architecture added the last six rows.
      - The skip of trials below 512 in passes 1 to 3 is required (96 cycles
        per decimated tree), per-beam sample phases spread the decimated
        work, and the FIFO holds one whole frame.
-     - ``tree1_basic`` and ``tree1_random`` (cycles per tree per pass), ``top_linerate`` (whole frames at line rate), ``make perf`` (drops at full load)
+     - ``tree1_basic`` and ``tree1_random`` (cycles per tree per pass, checked for pass 0 only; a decimated tree takes 128 cycles back to back, see the README), ``top_linerate`` (whole frames at line rate), ``make perf`` (drops at full load, last run on an earlier RTL)
    * - R3
      - 8-bit saturating rows clip wherever two channels share a row. A
        uniform 1/f^2 map of a 1.5:1 band at mean 128 clips half the time in
@@ -70,7 +70,7 @@ revised architecture added the last six rows.
      - Buffers free when the last tile is filled, a running job shed by the
        writer gets no more fills, consecutive sheds share one summary, and
        cand drops records only before a job's first one.
-     - ``top_stall``, ``back_out_stall``, ``sched_hard``, ring ownership assertions in the scheduler checker
+     - ``top_shed_queued`` (hard shed of a queued job), ``top_kill_cold`` (kill of a running job with reads open), ``top_stall`` (every block accounted for, though the test does not require a shed), ``back_out_stall``, ``sched_hard``, ring ownership assertions in the scheduler checker (bound in the scheduler's unit tests only)
    * - R7
      - Two COMMITs five cycles apart while idle swap onto a half-refilled
        bank, and a COMMIT in the first cycle after reset activates
@@ -78,7 +78,7 @@ revised architecture added the last six rows.
      - serious
      - Table accesses and ``CMD`` writes wait during a refill or the reset
        clear, and a COMMIT while one is pending ends in PSLVERR.
-     - ``regs_tables``, no-swap-during-refill assertion in the register checker
+     - ``regs_tables``, no-swap-during-refill assertion in the register checker (bound in the register and ingest unit tests only)
    * - R8
      - SLVERR on the last burst of a tile zeroes samples that detrend to
        about -1,024 row means, enter the boxcar ring and carry into the next
@@ -103,7 +103,7 @@ revised architecture added the last six rows.
      - moderate
      - Packing groups run on across block ends, and a straddling group goes
        out as two bursts when it completes.
-     - ``wdma_random`` and ``wdma_rate_bp`` with the packing-slot assertion, ``make perf``
+     - ``wdma_random`` and ``wdma_rate_bp`` with the packing-slot assertion, ``make perf`` (last run on an earlier RTL)
    * - R11
      - A baseline interpolated between the two latest level-3 points lags
        about 3,000 samples and differs from a centred 2,000-sample running
@@ -112,7 +112,7 @@ revised architecture added the last six rows.
      - The equivalent window is the hardware's own, 2,000 samples centred
        1.5 x 2,000 behind the sample, and warm-up is excluded and stated.
        The margin stays thin.
-     - ``make accuracy`` (baseline comparison; the target is missed, see the README)
+     - ``make accuracy`` (baseline comparison; the target is missed, see the README), ``make accuracy-baseline-twin``
    * - R12
      - The tree's delays depart from the linear sweep by up to 1.7 samples,
        so a width-1 pulse keeps about 0.69 of its brute-force S/N and most
@@ -120,13 +120,13 @@ revised architecture added the last six rows.
      - serious
      - None within the tree the requirements fix. It is stated as a limit,
        and intra-subband delay correction is later work.
-     - ``make accuracy`` (recovery and S/N ratio per width and pass; the target is missed, see the README)
+     - ``make accuracy`` (recovery and S/N ratio per width and pass; the target is missed, see the README), ``make accuracy-narrow`` (width-1 S/N kept per trial)
    * - R13
      - The drain frees the upper half of a shared buffer only in its last
        round, so a tile turns around in 5,400 to 5,800 cycles, not 5,120.
      - moderate
      - Accepted. tree2 load is about 51% and the budget says so.
-     - ``tree2_stream``, ``make perf``
+     - ``tree2_stream``, ``make perf`` (last run on an earlier RTL)
    * - R14
      - Frame k carries beams 0 to 40, beams 0 to 49 of frame k + 1 are
        lost, and beams 50 to 63 of k + 1 join frame k. Every later sample
@@ -166,7 +166,7 @@ revised architecture added the last six rows.
      - serious
      - Writes to shadowed registers and tables while COMMIT_PENDING end in
        PSLVERR and change nothing.
-     - ``top_pending_write``, ``regs_basic``
+     - ``top_pending_write``, ``regs_basic``; a write in the activation cycle itself (cover point ``c_meet_shadow_write_at_activation``) was not reached in the last coverage run
    * - R19
      - Soft shed takes the oldest queued job of the highest enabled pass.
        When that pass has no queued job, nothing is shed and the beam stays
@@ -181,4 +181,4 @@ revised architecture added the last six rows.
        and lowering every S/N by the same.
      - serious
      - The factor is sqrt(pi/2), 20534 in Q2.14.
-     - ``make accuracy`` (sigma against NumPy on pure noise, 0.990 to 1.006)
+     - ``make accuracy`` (robust sigma over the standard deviation of the noise, 0.992 to 0.995)
