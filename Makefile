@@ -58,7 +58,7 @@ test-list:
 	@echo $(TESTS)
 
 # A missing tool fails the target.
-lint:
+lint: doc-check
 	@for tool in $(LINT_TOOLS); do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 	@set -e; for build in $(LINT_BUILDS); do \
 	  list=$${build%%:*}; top=$${build##*:}; \

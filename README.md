@@ -66,7 +66,8 @@ inputs from elsewhere in `dv/tests/fixtures/`.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `rtl/izs_top.f` and the primitives |
+| `make lint` | Verilator `-Wall` and slang on `rtl/izs_top.f` and the primitives, after `make doc-check` |
+| `make doc-check` | the specification's ports, registers, records and memory layout against the RTL and the register header, and the design review's covering tests against the test list |
 | `make test` | the quick set of unit and top-level tests in the simulator (`QUICK=0`: all of them), with the pass/fail count |
 | `make elab` | elaboration check: no latch, loop, undriven or multiply driven net |
 | `make vtest` | the same tests built with Verilator, one build per testbench |
