@@ -412,10 +412,16 @@ module tb_rdma;
     end
   end
 
+  // CYCLE COUNT
+  // The count steps on the falling edge, so every block that samples it on a rising edge reads
+  // the same value whatever order the simulator runs them in.
+  always @(negedge clk) begin
+    if (rst_n) cycle++;
+  end
+
   // FILL CHECK
   always @(posedge clk) begin
     if (rst_n) begin
-      cycle++;
       if (f_valid) begin
         cmd_t c;
         logic [DATA_W-1:0] expect_data;
