@@ -101,7 +101,7 @@ timing changes) and were not run again on this tree.
 | back-end cycles per round of 1,024 samples | `make test` (`back_rate`) | none | 1,181.5 |
 | proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 676 s inside `.ci/run` |
 | mutants | `make mutants` | 30, at most 2 waived | 30 drawn, 28 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 173 s inside `.ci/run` |
-| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.7% of lines and 99.2% of branches (97.4% and 96.3% before the exclusions in `dv/coverage/exclusions.txt`); 82 of the test plan's 83 cover points met, 1 listed as unmet; the step failed inside `.ci/run` on `rdma_kill_random` and `top_kill_half` under Verilator and that unmet point, which are now listed as known issues, and the report passes on the same data with the lists |
+| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.7% of lines and 99.2% of branches (97.4% and 96.3% before the exclusions in `dv/coverage/exclusions.txt`); 82 of the test plan's 83 cover points met, 1 listed as unmet; the step failed inside `.ci/run` on `rdma_kill_random` and `top_kill_half` under Verilator and on that unmet point; `top_kill_half` and the point are listed as known issues, and `rdma_kill_random` failed on a race in its testbench, now removed, and passes in its coverage build since |
 | CI run time | `.ci/run` | about half an hour | 60 minutes on a clean clone with an empty HOME (8 cores): lint 26 s, test 779 s, elab 3 s, mutants 173 s and formal 676 s beside coverage 3,591 s |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | 993,825 cells, 240,324 registers, 1,364 macros, 2.90 mm^2; setup met with 62 ps to spare on the layout estimate; no RAM over 4,096 bits in flops |
 | layout unit by unit | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | `izs_tree2` (64 beams, earlier RTL) routed with 0 DRC, slack +104.7/+39.0 ps at WC and +796.8/+10.3 ps at BC, proved equal; `izs_scrunch` best run misses one slew limit; `izs_ingest` (8 beams) routed clean but its equivalence check gave no answer; six blocks of an earlier RTL routed clean; `izs_tree1`, `izs_detrend`, `izs_boxcar` and `izs_cand` not laid out; see `doc/physical.rst` |
@@ -171,10 +171,6 @@ This tree is not a release: `make pnr` does not pass, and `make perf` and the RT
   summary is all that waits at STOP, because a job group always follows it.
 - Mutant M16 is waived on an argument from the code. An eqy run on a copy did not prove it,
   because the change is only to a reset value and eqy compares registers from any state.
-- `rdma_kill_random` passes in the simulator but fails under Verilator in `make coverage`
-  (fill data mismatch at tile 0, position 65), after the kill changes of the fetcher. A beat
-  of a killed or live tile may be placed or zeroed wrongly in a sequence that only the
-  Verilator run drew, so this is a possible data corruption, not yet analysed.
 - `top_kill_half` passes in the simulator but fails under Verilator in `make coverage`,
   because its run did not reach a buffer write while reads of it were outstanding, which the
   test requires.
