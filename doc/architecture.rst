@@ -200,6 +200,15 @@ write their carry records, from zeros or from data read before the kill.
 Nothing reads them, because the next job of that (beam, pass) starts
 cold.
 
+That next job may already have started when the kill comes. sched then
+marks its tag in ``cold_mask`` in the same cycle as ``hk_mask``. rdma
+issues no further carry read for a marked tag and turns every record of
+it still in the carry ring into a cold marker, those read before the mark
+included. None of them can have reached the back end, because they queue
+behind the records of the killed job's last tile, and the back end takes
+those only after that tile is filled. The mark stays until the tag starts
+its next job.
+
 tree2 holds two tile buffers. Each buffer is 32 row banks, and each row
 bank is four single-port sub-banks of 512 x 20 bits interleaved by sample
 index mod 4. Compute alternates a read cycle and a write cycle. A read
@@ -445,6 +454,10 @@ low. Widths come from ``rtl/izs_defs.vh``.
      - sched, rdma
      - level
      - tags killed by a hard shed in the cycle before
+   * - ``cold_mask``
+     - sched, rdma
+     - level
+     - tags of started jobs made cold by the kill of the job before
    * - ``*_idle``
      - every unit, sched
      - level

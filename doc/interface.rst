@@ -656,6 +656,11 @@ Where requests meet
        after that point reaches a record, a carry record or another
        job's tile. The tile command on offer at the shed is still
        accepted, because a command is never withdrawn.
+   * - Hard shed of a running job whose next job of that (beam, pass) has
+       started
+     - The next job starts cold all the same. Its carry reads issued before
+       the shed still complete on the read channel, and their data is not
+       used.
    * - Writer opens block m + 4 before the last write response of block m
      - Block m is shed when its last write response returns, because
        its buffer now belongs to block m + 4. No order between the two
@@ -1309,7 +1314,9 @@ one 8-beat burst:
 
 The record holds the detrend chains, the boxcar run and prefix history,
 and the selection state of one trial. Its content is the block's own and
-is not checked by a testbench. A cold start reads no carry record.
+is not checked by a testbench. A cold start reads no carry record, except
+for reads issued before a hard shed made the job cold (see Where requests
+meet).
 
 Addresses wrap modulo 2^40.
 

@@ -600,6 +600,20 @@ module izs_rdma #(
 
   assign carry_q_pop = carry_step && carry_idx_reg[SLOT_W-1:0] == LAST_RECORD;
 
+  // LATE COLD MARKS
+  // A job marked cold after some of its carry reads were issued must still start cold, so the
+  // records already read for it go out as cold markers too. The head record is left alone once
+  // its output has begun, so that a record is never cut short.
+  reg [RECORDS-1:0] slot_mark;
+  integer s;
+
+  always @* begin
+    for (s = 0; s < RECORDS; s = s + 1) begin
+      slot_mark[s] = cold_mask[slot_tag_reg[s]] &&
+          !(ring_rd_reg == s[SLOT_W-1:0] && (ram_read || out_beat_reg != 3'd0));
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       carry_idx_reg <= {(SLOT_W + 1) {1'b0}};
@@ -641,6 +655,7 @@ module izs_rdma #(
   end
 
   always @(posedge clk) begin
+    slot_cold_reg <= slot_cold_reg | slot_mark;
     if (carry_step) begin
       slot_tag_reg[ring_wr_reg]  <= carry_tag;
       slot_tile_reg[ring_wr_reg] <= carry_tile;
