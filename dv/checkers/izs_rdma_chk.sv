@@ -35,7 +35,14 @@ module izs_rdma_chk (
     input logic [  3:0] tile_tag,
     input logic         r_tile_beat,
     input logic [  4:0] r_id,
-    input logic [255:0] f_data
+    input logic [255:0] f_data,
+
+    // COLD MARKS
+    input logic [15:0] cold_mask,
+    input logic        issue_carry,
+    input logic [ 3:0] carry_tag,
+    input logic [ 3:0] cr_tag,
+    input logic        cr_cold
 );
 
   localparam int MAX_READS = 32;
@@ -126,7 +133,7 @@ module izs_rdma_chk (
   // to the command being filled, so no read lands in another job's tile.
   logic [15:0] killed;
   logic [15:0] notified;
-  logic [ 3:0] id_tag     [32];
+  logic [ 3:0] id_tag   [32];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -170,6 +177,22 @@ module izs_rdma_chk (
   cover_kill_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) r_tile_beat && head_killed);
 
+  // COLD MARKS
+  // The scheduler marks the started successor of a killed job cold before any record of it can
+  // reach the head of the carry ring, because the killed job's last records wait there for its
+  // last tile. From the mark on, no carry read of the job is issued and every record of it goes
+  // out as a cold marker, including those whose reads were issued before the mark.
+  a_no_read_cold :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_carry |-> !cold_mask[carry_tag])
+  else $error("%m: carry read issued for tag %0d marked cold", carry_tag);
+
+  a_cold_record :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_valid && cold_mask[cr_tag] |-> cr_cold)
+  else $error("%m: carry data of tag %0d marked cold reached the back end", cr_tag);
+
+  cover_cold_record :
+  cover property (@(posedge clk) disable iff (!rst_n) cr_valid && cr_ready && cold_mask[cr_tag]);
+
 endmodule
 
 bind izs_rdma izs_rdma_chk u_rdma_chk (
@@ -206,5 +229,10 @@ bind izs_rdma izs_rdma_chk u_rdma_chk (
     .tile_tag(tile_tag),
     .r_tile_beat(r_tile_beat),
     .r_id(r_id),
-    .f_data(f_data)
+    .f_data(f_data),
+    .cold_mask(cold_mask),
+    .issue_carry(issue_carry),
+    .carry_tag(carry_tag),
+    .cr_tag(cr_tag),
+    .cr_cold(cr_cold)
 );

@@ -49,6 +49,7 @@ module tb_rdma;
   logic kill_valid = 1'b0;
   logic [3:0] kill_tag = 4'd0;
   logic [15:0] hk_mask = 16'd0;
+  logic [15:0] cold_mask = 16'd0;
   logic rf_valid;
   logic [3:0] rf_tag;
   logic rf_last_tile;
@@ -116,7 +117,7 @@ module tb_rdma;
       .tc_last_tile(tc_last_tile),
       .tc_cold(tc_cold),
       .hk_mask(hk_mask),
-      .cold_mask(16'd0),
+      .cold_mask(cold_mask),
       .kill_valid(kill_valid),
       .kill_tag(kill_tag),
       .rf_valid(rf_valid),
@@ -210,6 +211,7 @@ module tb_rdma;
   int tc_gap_pct = 0;
   int free_delay_max = 0;
   bit kill_mode = 0;
+  bit cold_mode = 0;  // late cold marks of the job after a hard-shed one
   bit half_mode = 0;  // hard shed of the tile being fetched, ahead of the back end's notice
   bit free_hold = 0;  // tree2 keeps both halves busy
   bit cr_hold = 0;  // the back end takes no carry record
@@ -230,6 +232,20 @@ module tb_rdma;
   int carry_beat = 0;
   int rd_err_events = 0;
   int expected_rd_err_events = 0;
+
+  // KILLS AND COLD MARKS
+  bit killed_uid[int];
+  bit issued[longint];  // uid * 512 + burst, or uid * 512 + 256 + trial
+  int kill_edge = -1;
+  longint kill_cycle = 0;
+  int edge_count = 0;
+  int kills_done = 0;
+  int offers_at_kill = 0;  // hard sheds with a command of the job still on offer
+  bit cold_uid[int];  // commands of a job marked cold
+  int cold_edge = -1;
+  logic [15:0] cold_prev = 16'd0;
+  int cold_read_records = 0;  // records of a marked job whose read was issued before the mark
+  int cold_skip_records = 0;  // records of a marked job never read
 
   // READ ADDRESS TURNS
   bit turns_mode = 0;
@@ -570,12 +586,18 @@ module tb_rdma;
                    cr_tile, c.tile, cr_trial, carry_trial);
             errors++;
           end
-          if (c.cold || c.carry_err[carry_trial] || skipped(c, carry_trial)) begin
-            if (cr_beat !== 3'd7 || cr_cold !== (c.cold || skipped(c, carry_trial)) ||
+          if (c.cold || c.carry_err[carry_trial] || skipped(c, carry_trial) ||
+              cold_uid.exists(c.uid)) begin
+            if (cr_beat !== 3'd7 ||
+                cr_cold !== (c.cold || skipped(c, carry_trial) || cold_uid.exists(c.uid)) ||
                 cr_err !== c.carry_err[carry_trial]) begin
               $error("short carry record wrong: beat %0d cold %0d err %0d", cr_beat, cr_cold,
                      cr_err);
               errors++;
+            end
+            if (cold_uid.exists(c.uid)) begin
+              if (issued.exists(longint'(c.uid) * 512 + 256 + carry_trial)) cold_read_records++;
+              else cold_skip_records++;
             end
             if (c.carry_err[carry_trial]) expected_rd_err_events++;
             carry_beat = 8;
@@ -606,14 +628,9 @@ module tb_rdma;
   // A read counts as issued before the kill when its address handshake comes at most one edge
   // after the edge that samples the kill, which covers the address slice with ARREADY always
   // high. Every later read of a killed command is an error, and the burst or
-  // record it would have read is expected as zeros or as a cold record.
-  bit killed_uid[int];
-  bit issued[longint];  // uid * 512 + burst, or uid * 512 + 256 + trial
-  int kill_edge = -1;
-  longint kill_cycle = 0;
-  int edge_count = 0;
-  int kills_done = 0;
-  int offers_at_kill = 0;  // hard sheds with a command of the job still on offer
+  // record it would have read is expected as zeros or as a cold record. A carry read of a job
+  // marked cold is judged against the mark in the same way, and every record of that job is
+  // expected as a cold record.
 
   // Beats of a killed command that arrive after the kill are zeros, even from reads in flight.
   function automatic bit late_killed(cmd_t c);
@@ -643,7 +660,13 @@ module tb_rdma;
       foreach (carry_q[i]) if (hk_mask[carry_q[i].tag]) killed_uid[carry_q[i].uid] = 1;
       foreach (pending_q[i]) if (hk_mask[pending_q[i].tag]) killed_uid[pending_q[i].uid] = 1;
     end
-    if (kill_mode && rst_n && arvalid && arready) begin
+    if (rst_n && cold_mask != 16'd0) begin
+      if ((cold_mask & ~cold_prev) != 16'd0) cold_edge = edge_count;
+      foreach (carry_q[i]) if (cold_mask[carry_q[i].tag]) cold_uid[carry_q[i].uid] = 1;
+      foreach (pending_q[i]) if (cold_mask[pending_q[i].tag]) cold_uid[pending_q[i].uid] = 1;
+    end
+    cold_prev = cold_mask;
+    if ((kill_mode || cold_mode) && rst_n && arvalid && arready) begin
       logic [ADDR_W-1:0] offset;
       int beam;
       int found;
@@ -658,6 +681,7 @@ module tb_rdma;
             key = longint'(carry_q[i].uid) * 512 + 256 + int'(offset[12:8]);
             found = 1;
             if (killed_uid.exists(carry_q[i].uid) && edge_count > kill_edge + 1) found = 2;
+            if (cold_uid.exists(carry_q[i].uid) && edge_count > cold_edge + 1) found = 3;
           end
         end
       end else begin
@@ -672,13 +696,18 @@ module tb_rdma;
           end
         end
       end
-      if (kill_mode && found == 0) begin
+      if (found == 0) begin
         $error("read of %h matches no command", araddr);
         errors++;
       end
       if (found == 2) begin
         $error("read of %h for a killed tag %0d cycles after the kill", araddr,
                edge_count - kill_edge);
+        errors++;
+      end
+      if (found == 3) begin
+        $error("carry read of %h for a job marked cold %0d cycles before", araddr,
+               edge_count - cold_edge);
         errors++;
       end
       if (found == 1) issued[key] = 1;
@@ -799,6 +828,71 @@ module tb_rdma;
     while (sent_q.size() > 0 || carry_q.size() > 0 || pending_q.size() > 0) @(posedge clk);
   endtask
 
+  // Each round sends a cold job of one tile and the job after it, then hard-sheds the first and
+  // marks the second cold in the same cycle, as the scheduler does when the next job has
+  // started. The first job's records are short, so a few of them leave the carry ring ahead of
+  // its tile and the second job can issue carry reads before the mark. Even rounds mark before
+  // the second job's first command is taken, odd rounds once some of its carry reads are out.
+  task automatic cold_round(int round, ref int next_uid);
+    logic [3:0] tag_a;
+    logic [3:0] tag_b;
+    int uid_b;
+    int b_tiles;
+    bit late;
+    cmd_t c;
+    tag_a = 4'(4 * (round % 2));
+    tag_b = tag_a + 4'd1;
+    late = round % 2 == 1;
+    b_tiles = 1 + int'($urandom % 2);
+    free_hold = 1;
+    cr_hold = 1;
+    for (int j = 0; j < 1 + b_tiles; j++) begin
+      c = make_cmd(next_uid);
+      c.tag = j == 0 ? tag_a : tag_b;
+      c.beam = j == 0 ? 6'd0 : 6'd1;
+      c.blk = 32'(round);
+      c.slot_prev = 2'(c.blk - 1);
+      c.slot_cur = 2'(c.blk);
+      c.tile = j == 0 ? 5'd31 : 5'(j - 1);
+      c.last_tile = j == 0;
+      c.cold = j == 0;
+      c.expect_err = 0;
+      for (int g = 0; g < 256; g++) c.tile_err[g] = 0;
+      for (int t = 0; t < 32; t++) c.carry_err[t] = 0;
+      if (j == 1) uid_b = next_uid;
+      next_uid++;
+      if (j == 0 || late) pending_q.push_back(c);
+      else begin
+        while (pending_q.size() > 0 || tc_valid) @(posedge clk);
+        cold_shed(tag_a, tag_b);
+        pending_q.push_back(c);
+      end
+    end
+    if (late) begin
+      while (!issued.exists(longint'(uid_b) * 512 + 256)) @(posedge clk);
+      repeat (int'($urandom % 800)) @(posedge clk);
+      cold_shed(tag_a, tag_b);
+      if (!issued.exists(longint'(uid_b) * 512 + 256)) begin
+        $error("round %0d: no carry read of the marked job before its mark", round);
+        errors++;
+      end
+    end
+    repeat (int'($urandom % 20)) @(posedge clk);
+    kill_job(tag_a);
+    free_hold = 0;
+    cr_hold = 0;
+    while (sent_q.size() > 0 || carry_q.size() > 0 || pending_q.size() > 0) @(posedge clk);
+    cold_mask <= 16'd0;
+    @(posedge clk);
+  endtask
+
+  task automatic cold_shed(logic [3:0] tag_a, logic [3:0] tag_b);
+    hk_mask   <= 16'd1 << tag_a;
+    cold_mask <= 16'd1 << tag_b;
+    @(posedge clk);
+    hk_mask <= 16'd0;
+  endtask
+
   // RUN
   initial begin
     longint limit;
@@ -821,6 +915,39 @@ module tb_rdma;
     end
     kill_mode = $test$plusargs("KILL");
     half_mode = $test$plusargs("HALF");
+    cold_mode = $test$plusargs("COLD");
+    if (cold_mode) begin
+      int rounds;
+      int next_uid;
+      rounds = 8;
+      next_uid = 0;
+      tc_gap_pct = 0;
+      u_mem.ar_ready_pct = 100;
+      repeat (5) @(posedge clk);
+      rst_n <= 1;
+      for (int r = 0; r < rounds; r++) begin
+        fork
+          cold_round(r, next_uid);
+          begin
+            repeat (200000) @(posedge clk);
+            $fatal(1, "watchdog: cold round %0d did not drain", r);
+          end
+        join_any
+        disable fork;
+      end
+      repeat (20) @(posedge clk);
+      $display("rdma: %0d cold rounds, %0d tiles, %0d cold records read before the mark, %0d never read",
+               rounds, tiles_done, cold_read_records, cold_skip_records);
+      if (cold_read_records == 0 || cold_skip_records == 0) begin
+        $error("the marks did not meet both issued and unissued carry reads");
+        errors++;
+      end
+      if (rd_err_events != expected_rd_err_events) errors++;
+      if (u_mem.protocol_errors != 0) errors++;
+      if (errors == 0) $display("TEST PASSED");
+      else $fatal(1, "TEST FAILED with %0d errors", errors);
+      $finish;
+    end
     if (kill_mode) begin
       int rounds;
       int next_uid;

@@ -14,3 +14,6 @@ $(eval $(call sim_test,rdma_turns,dv/unit/rdma/files.f,tb_rdma,+TURNS))
 TESTS += rdma_kill_half rdma_kill_half_random
 $(eval $(call sim_test,rdma_kill_half,dv/unit/rdma/files.f,tb_rdma,+KILL +HALF))
 $(eval $(call sim_test,rdma_kill_half_random,dv/unit/rdma/files.f,tb_rdma,+KILL +HALF +RANDOM))
+TESTS += rdma_cold rdma_cold_random
+$(eval $(call sim_test,rdma_cold,dv/unit/rdma/files.f,tb_rdma,+COLD))
+$(eval $(call sim_test,rdma_cold_random,dv/unit/rdma/files.f,tb_rdma,+COLD +RANDOM))
