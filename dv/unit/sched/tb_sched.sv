@@ -122,6 +122,7 @@ module tb_sched;
   logic [3:0] kill_tag;
   logic [5:0] kill_tiles;
   logic [15:0] hk_mask;
+  logic [15:0] cold_mask;
   logic [8:0] unit_busy = '0;  // ingest, scrunch, tree1, wdma, rdma, tree2, detrend, boxcar, cand
 
   izs_sched #(
@@ -191,7 +192,7 @@ module tb_sched;
       .kill_tag(kill_tag),
       .kill_tiles(kill_tiles),
       .hk_mask(hk_mask),
-      .cold_mask(),
+      .cold_mask(cold_mask),
       .ing_idle(!unit_busy[0]),
       .scr_idle(!unit_busy[1]),
       .t1_idle(!unit_busy[2]),
@@ -244,6 +245,8 @@ module tb_sched;
   logic [15:0] hk_due = '0;  // tags the fetcher must see killed in the next cycle
   bit late_ok[16];  // the command on offer at a hard shed may still be accepted once
   int hk_seen = 0;
+  logic [15:0] cold_due = '0;  // started jobs made cold by the kill of the job before
+  int late_colds = 0;
   int late_taken = 0;
   int stops_checked = 0;
 
@@ -452,6 +455,7 @@ module tb_sched;
             errors++;
           end
           tag_open[int'(jd_tag)] = 1;
+          cold_due[int'(jd_tag)] = 1'b0;
           jobs[i].tag = int'(jd_tag);
           jobs[i].state = jobs[i].any_live ? J_DISPATCHED : J_FILLED;
           if (!jobs[i].any_live) skipped_seen++;
@@ -479,6 +483,12 @@ module tb_sched;
         end
       end
       jd_valid_prev = jd_valid;
+
+      // the mark of a tag ends when the tag starts its next job
+      if (cold_mask !== cold_due) begin
+        $error("cold mask %h, expected %h", cold_mask, cold_due);
+        errors++;
+      end
 
       if (jd_valid && jd_ready && cur_job >= 0) begin
         jobs[cur_job].jd_taken = 1;
@@ -541,10 +551,24 @@ module tb_sched;
         if (wb_kind == `IZS_WB_OPEN) begin
           int a;
           int b;
+          int c;
+          bit kill_any;
+          bit cold_before;
           a = find_job(int'(wb_beam), int'(wb_pass), int'(wb_blk) - 4);
           b = find_job(int'(wb_beam), int'(wb_pass), int'(wb_blk) - 3);
+          c = find_job(int'(wb_beam), int'(wb_pass), int'(wb_blk) - (holding(b) ? 2 : 3));
+          kill_any = holding(a) && jobs[a].state == J_DISPATCHED ||
+              holding(b) && jobs[b].state == J_DISPATCHED;
+          cold_before = cold_pending[sp(int'(wb_beam), int'(wb_pass))];
           if (holding(a)) expect_shed(a);
           if (holding(b)) expect_shed(b);
+          // a kill that finds the next job of the stream started marks that job cold, and the
+          // stream's own cold flag stays for the job after it
+          if (kill_any && c >= 0 && jobs[c].state == J_DISPATCHED) begin
+            cold_due[jobs[c].tag] = 1'b1;
+            cold_pending[sp(int'(wb_beam), int'(wb_pass))] = cold_before;
+            late_colds++;
+          end
           // job m-3 not yet released also holds slot m mod 4, so its release is shed, and so
           // is block m-4 when its DONE has not come yet
           if (blk_open.exists(blk_key(int'(wb_beam), int'(wb_pass), int'(wb_blk) - 3)))
@@ -734,6 +758,7 @@ module tb_sched;
     blk_open.delete();
     blk_doomed.delete();
     hk_due = '0;
+    cold_due = '0;
     for (int i = 0; i < 16; i++) begin
       tag_job[i]  = -1;
       tag_open[i] = 0;
@@ -1160,6 +1185,40 @@ module tb_sched;
                    hk_seen, late_taken, kills_some);
             errors++;
           end
+        end else if (scenario == "kill_succ") begin
+          // Job m is hard shed while its tiles still fill and job m + 1 of the same stream has
+          // started. The fetcher must see job m + 1 marked cold from the cycle of the hard shed
+          // mask until its tag starts another job, and job m + 2 starts warm. Five rounds use
+          // twenty tags, so a marked tag is reused.
+          fill_lat = 3000;
+          jc_lat = 50;
+          any_live_pct = 100;
+          for (int round = 0; round < 5; round++) begin
+            int m;
+            int p;
+            int next;
+            m = 10 * round + 5;
+            p = round % 4;
+            send_event_live(`IZS_WB_OPEN, 6, p, m, 0, 0, 0, 0, 0, 1);
+            send_event_live(`IZS_WB_DONE, 6, p, m, 1, 17, 0, 1023, 0, 1);
+            send_event_live(`IZS_WB_OPEN, 6, p, m + 1, 0, 0, 0, 0, 0, 1);
+            send_event_live(`IZS_WB_DONE, 6, p, m + 1, 0, 0, 0, 1023, 0, 1);
+            next = -1;
+            while (next < 0 || jobs[next].state != J_DISPATCHED) begin
+              @(posedge clk);
+              next = find_job(6, p, m + 1);
+            end
+            repeat ($urandom % 40) @(posedge clk);
+            for (int n = m + 2; n <= m + 3; n++)
+              send_event_live(`IZS_WB_OPEN, 6, p, n, 0, 0, 0, 0, 0, 1);
+            for (int n = m + 2; n <= m + 3; n++)
+              send_event_live(`IZS_WB_DONE, 6, p, n, 0, 0, 0, 1023, 0, 1);
+            wait_idle(200000);
+          end
+          if (late_colds != 5 || hk_seen != 5) begin
+            $error("late cold marks %0d, hard sheds %0d: five each expected", late_colds, hk_seen);
+            errors++;
+          end
         end else if (scenario == "hard") begin
           // the back end stalls, so the writer catches up with held buffers
           fill_lat = 200;
@@ -1255,7 +1314,7 @@ module tb_sched;
       errors++;
     end
     if ((scenario == "hard" || scenario == "soft" || scenario == "reopen" ||
-         scenario == "kill_offer") && sheds_seen == 0) begin
+         scenario == "kill_offer" || scenario == "kill_succ") && sheds_seen == 0) begin
       $error("scenario %s shed nothing", scenario);
       errors++;
     end

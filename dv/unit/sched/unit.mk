@@ -16,3 +16,5 @@ TESTS += sched_drain sched_kill_offer
 QUICK_TESTS += sched_drain
 $(eval $(call sim_test,sched_drain,dv/unit/sched/files.f,tb_sched,+SCENARIO=drain))
 $(eval $(call sim_test,sched_kill_offer,dv/unit/sched/files.f,tb_sched,+SCENARIO=kill_offer))
+TESTS += sched_kill_succ
+$(eval $(call sim_test,sched_kill_succ,dv/unit/sched/files.f,tb_sched,+SCENARIO=kill_succ))
