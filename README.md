@@ -155,13 +155,14 @@ This tree is not a release: `make pnr` does not pass, and `make perf` and the RT
   (see the specification, Input and framing). A dropped spectrum whose beam lies above the
   run's top beam, or that arrives when the run holds 65,536 slots, gets no place, so a frame
   it would have begun merges with the one before. The 65,536-slot limit was not tested.
-- After a kill, the scheduler marks the started successor of the killed job cold, and the
-  fetcher skips that job's carry reads not yet issued. A carry read of the successor issued
-  before the kill is not undone, so it could bring back a record the killed job never wrote.
-  No test reaches that order (`top_kill_cold` has none), and no unit test or bound assertion
-  covers the cold mark yet.
+- When a kill finds the next job of its stream started, that job is marked cold, and the
+  fetcher turns every carry record of it into a cold marker, those read before the mark
+  included (`rdma_cold`, `sched_kill_succ`). This is in time only because the killed job's
+  last records queue ahead of the marked job's. The assertion that checks it is bound in the
+  fetcher's unit testbench only, and no top-level test issues a carry read of the marked job
+  before the mark (`top_kill_cold` marks it before any).
 - A killed job's detrend rounds that stored before the kill notice still write their carry
-  records. The next job of that stream starts cold and never reads them.
+  records. The next job of that stream starts cold and does not use them.
 - The scheduler tells the blocks of a buffer apart by block bits 3:2 and sheds a block whose
   buffer was reopened before its DONE. Two bits are enough while the writer holds fewer than
   16 undone blocks of a stream. This is asserted in simulation, and the scheduler proof (two
