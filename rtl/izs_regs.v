@@ -76,7 +76,7 @@ module izs_regs #(
 
   localparam CNT_W = 32;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
-  localparam [`IZS_BEAM_CNT_W-1:0] BEAMS_LIMIT = MAX_BEAMS;
+  localparam [31:0] BEAMS_LIMIT = MAX_BEAMS;
   localparam [11:0] MASK_WORDS = 24 * MAX_BEAMS;
   localparam [9:0] REMAP_WORDS = `IZS_CHANNELS;
   localparam [7:0] CTRL_LEVEL_RESET = 8'h80;
@@ -204,7 +204,7 @@ module izs_regs #(
         6'h02: begin
           read_value   = {{(32 - `IZS_BEAM_CNT_W) {1'b0}}, sh_beams_reg};
           shadow_write = 1'b1;
-          access_error = s_apb_pwrite && s_apb_pwdata[`IZS_BEAM_CNT_W-1:0] > BEAMS_LIMIT;
+          access_error = s_apb_pwrite && s_apb_pwdata > BEAMS_LIMIT;
         end
         6'h03: begin
           read_value   = {{(32 - `IZS_PASSES) {1'b0}}, sh_pass_en_reg};
@@ -400,7 +400,7 @@ module izs_regs #(
       chg_dec_reg <= 3'b000;
       mem_base_reg <= {`IZS_ADDR_W{1'b0}};
     end else begin
-      run_req_reg  <= cmd_run;
+      run_req_reg <= cmd_run;
       stop_req_reg <= cmd_stop;
       activate_reg <= activate;
       commit_ending_reg <= cmd_commit;

@@ -398,6 +398,14 @@ module tb_regs;
     rd(`IZS_REG_BEAMS, 32'd64, 0);
     wr(`IZS_REG_BEAMS, 32'd65, 1);
     rd(`IZS_REG_BEAMS, 32'd64, 0);
+    // the whole word is compared with MAX_BEAMS
+    wr(`IZS_REG_BEAMS, 32'h80, 1);
+    wr(`IZS_REG_BEAMS, 32'h1_0005, 1);
+    wr(`IZS_REG_BEAMS, 32'h8000_0040, 1);
+    wr(`IZS_REG_BEAMS, 32'hFFFF_FFC0, 1);
+    rd(`IZS_REG_BEAMS, 32'd64, 0);
+    wr(`IZS_REG_BEAMS, 32'd0, 0);
+    rd(`IZS_REG_BEAMS, 32'd0, 0);
     wr(`IZS_REG_BEAMS, 32'd7, 0);
     beams_shadow = 7;
     wr(`IZS_REG_PASS_EN, 32'hFFFF_FFF5, 0);
@@ -425,6 +433,7 @@ module tb_regs;
   endtask
 
   task automatic test_errors();
+    bit [31:0] value;
     // unmapped and holes
     rd(16'h001C, 32'h0, 1);
     wr(16'h001C, 32'h1, 1);
@@ -451,8 +460,13 @@ module tb_regs;
     wr(`IZS_REG_CMD, 32'h4, 1);
     wr(`IZS_REG_CMD, 32'hFFFF_FFFF, 1);
     wr(`IZS_REG_CMD, 32'h1_0001, 1);
+    wr(`IZS_REG_CMD, 32'h8000_0002, 1);
+    wr(`IZS_REG_CMD, 32'h0100_0001, 1);
     wr(`IZS_REG_CMD, `IZS_CMD_STOP, 1);
     if (cfg_run_req !== 0 || cfg_stop_req !== 0) fail("command pulse on a refused command");
+    if (cfg_running !== 0) fail("RUN taken from a word with high bits set");
+    rd_value(`IZS_REG_STATUS, value);
+    if (value[1:0] !== 2'b00) fail($sformatf("STATUS %h after refused commands", value));
   endtask
 
   task automatic test_tables();
