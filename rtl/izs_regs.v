@@ -115,6 +115,7 @@ module izs_regs #(
   reg [`IZS_IRQ_BITS-1:0] irq_enable_reg;
   reg [`IZS_IRQ_BITS-1:0] irq_status_reg;
   reg irq_reg;
+  reg [15:0] frame_hi_reg;  // frame count bits 47:32 at the last FRAME_LO read
 
   // COMMAND STATE
   reg running_reg;
@@ -241,7 +242,7 @@ module izs_regs #(
           access_error = s_apb_pwrite;
         end
         6'h0D: begin
-          read_value   = {16'h0, ing_frame[47:32]};
+          read_value   = {16'h0, frame_hi_reg};
           access_error = s_apb_pwrite;
         end
         default: access_error = 1'b1;
@@ -267,6 +268,7 @@ module izs_regs #(
   wire wr_pass_en = plain_write && !pending_reg && reg_word == 6'h03;
   wire wr_snr_thr = plain_write && !pending_reg && reg_word == 6'h04;
   wire wr_irq_status = plain_write && reg_word == 6'h0A;
+  wire rd_frame_lo = start && !s_apb_pwrite && in_regs && reg_word == 6'h0C;
   // A COMMIT starts one cycle before its PREADY, so one that completes on the boundary cycle
   // is already pending there. It must wait for the next boundary, as the APB master sees it.
   wire activate = pending_reg && ((ing_boundary && !commit_ending_reg) || !running_reg);
@@ -335,6 +337,15 @@ module izs_regs #(
       if (plain_write && reg_word == 6'h0B) begin
         irq_enable_reg <= s_apb_pwdata[`IZS_IRQ_BITS-1:0];
       end
+    end
+  end
+
+  // FRAME CAPTURE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_hi_reg <= 16'h0;
+    end else if (rd_frame_lo) begin
+      frame_hi_reg <= ing_frame[47:32];
     end
   end
 

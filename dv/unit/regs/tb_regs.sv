@@ -344,6 +344,10 @@ module tb_regs;
     rd(`IZS_REG_CMD, 32'h0, 0);
     rd(`IZS_REG_IRQ_ENABLE, 32'h0, 0);
     rd(`IZS_REG_IRQ_STATUS, irq_expect, 0);
+    // FRAME_HI holds its reset value until the first FRAME_LO read
+    ing_frame = 48'h5A5A_0000_0000;
+    rd(`IZS_REG_FRAME_HI, 32'h0, 0);
+    ing_frame = 48'h0;
     rd(`IZS_REG_FRAME_LO, 32'h0, 0);
     rd(`IZS_REG_FRAME_HI, 32'h0, 0);
     for (int i = 0; i < `IZS_COUNTERS; i++) begin
@@ -430,6 +434,49 @@ module tb_regs;
     end
     rd_value(`IZS_REG_STATUS, value);
     if (value !== status_expect(1'b0)) fail($sformatf("STATUS %h", value));
+  endtask
+
+  task automatic test_frame_capture();
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [ 1:0] seen;
+    // the count carries into bit 32 between the two reads
+    ing_frame = 48'h7FFE_FFFF_FFFF;
+    rd(`IZS_REG_FRAME_LO, 32'hFFFF_FFFF, 0);
+    ing_frame = 48'h7FFF_0000_0003;
+    rd(`IZS_REG_FRAME_HI, 32'h0000_7FFE, 0);
+    rd(`IZS_REG_FRAME_HI, 32'h0000_7FFE, 0);
+    rd(`IZS_REG_FRAME_LO, 32'h0000_0003, 0);
+    rd(`IZS_REG_FRAME_HI, 32'h0000_7FFF, 0);
+
+    // no capture on other accesses
+    ing_frame = 48'h0123_8000_0000;
+    wr(`IZS_REG_FRAME_LO, 32'h0, 1);
+    rd(`IZS_REG_FRAME_HI, 32'h0000_7FFF, 0);
+    rd(`IZS_REG_ID, `IZS_ID_VALUE, 0);
+    rd(16'h0032, 32'h0, 1);
+    rd(`IZS_REG_FRAME_HI, 32'h0000_7FFF, 0);
+
+    // carry moved one edge at a time across the FRAME_LO read
+    seen = 2'b00;
+    for (int offset = 0; offset < 6; offset++) begin
+      ing_frame = 48'h0000_FFFF_FFFF;
+      fork
+        rd_value(`IZS_REG_FRAME_LO, low);
+        begin
+          repeat (offset) @(negedge clk);
+          ing_frame = 48'h0001_0000_0000;
+        end
+      join
+      rd_value(`IZS_REG_FRAME_HI, high);
+      if (low == 32'hFFFF_FFFF && high == 32'h0) seen[0] = 1'b1;
+      else if (low == 32'h0 && high == 32'h1) seen[1] = 1'b1;
+      else
+        fail($sformatf("carry %0d edges into the read: FRAME_LO %h, FRAME_HI %h", offset, low, high
+             ));
+    end
+    if (seen != 2'b11) fail($sformatf("carry sweep gave only outcome %b", seen));
+    ing_frame = 48'h0;
   endtask
 
   task automatic test_errors();
@@ -755,6 +802,7 @@ module tb_regs;
     test_first_cycle_commit();
     test_reset_values();
     test_scalar_access();
+    test_frame_capture();
     test_errors();
     if (mode == "all" || mode == "tables") begin
       test_tables();
