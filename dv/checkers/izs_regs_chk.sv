@@ -7,6 +7,8 @@ module izs_regs_chk (
     input logic s_apb_penable,
     input logic s_apb_pready,
     input logic s_apb_pslverr,
+    input logic timed_scalar,   // mapped scalar register
+    input logic timed_table,    // table entry, or a CMD write
     input logic activate,
     input logic tbl_busy,
     input logic pending_reg,
@@ -25,6 +27,28 @@ module izs_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> s_apb_pready);
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
+
+  // WAIT STATES
+  logic waited_reg;
+  logic [1:0] free_waits_reg;  // wait states with TABLE_BUSY low
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(s_apb_psel && s_apb_penable) || s_apb_pready) begin
+      waited_reg <= 1'b0;
+      free_waits_reg <= 2'd0;
+    end else begin
+      waited_reg <= 1'b1;
+      if (!tbl_busy && free_waits_reg != 2'd3) free_waits_reg <= free_waits_reg + 2'd1;
+    end
+  end
+
+  a_scalar_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && s_apb_penable && !s_apb_pready && timed_scalar |-> !waited_reg);
+  a_table_two_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && s_apb_penable && !s_apb_pready && timed_table && !tbl_busy |->
+      free_waits_reg < 2'd2);
 
   // ACTIVATION
   // A swap while the shadow bank is being refilled would activate a half-copied table.
@@ -50,6 +74,9 @@ bind izs_regs izs_regs_chk u_regs_chk (
     .s_apb_penable(s_apb_penable),
     .s_apb_pready(s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
+    .timed_scalar(in_regs && (is_cnt || reg_word <= 6'h0D) && reg_word != 6'h07 &&
+                  !(is_cmd && s_apb_pwrite)),
+    .timed_table(is_table || (is_cmd && s_apb_pwrite)),
     .activate(activate),
     .tbl_busy(tbl_busy),
     .pending_reg(pending_reg),

@@ -167,9 +167,31 @@ module tb_regs;
   // APB TRANSFERS
   int last_waits;
 
+  typedef enum int {
+    AccessScalar,
+    AccessTable,
+    AccessUntimed
+  } access_kind_e;
+
+  // A CMD write waits for a refill as a table access does. Unmapped addresses have no figure.
+  function automatic access_kind_e access_kind(input bit write, input [15:0] addr);
+    if (addr[1:0] != 2'b00) return AccessUntimed;
+    if (addr >= `IZS_REG_REMAP_BASE && addr < `IZS_REG_REMAP_BASE + 4 * 768) return AccessTable;
+    if (addr >= `IZS_REG_MASK_BASE && addr < `IZS_REG_MASK_BASE + 4 * MASK_WORDS)
+      return AccessTable;
+    if (addr == `IZS_REG_CMD && write) return AccessTable;
+    if (addr <= `IZS_REG_MEM_BASE_HI || (addr >= `IZS_REG_CMD && addr <= `IZS_REG_FRAME_HI))
+      return AccessScalar;
+    if (addr >= `IZS_REG_CNT_BASE && addr < `IZS_REG_CNT_BASE + 4 * `IZS_COUNTERS)
+      return AccessScalar;
+    return AccessUntimed;
+  endfunction
+
   task automatic apb(input bit write, input [15:0] addr, input [31:0] wdata, output [31:0] rdata,
                      output bit err);
     int waits;
+    int held;  // wait states in reset or with TABLE_BUSY set
+    access_kind_e kind;
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -181,7 +203,9 @@ module tb_regs;
     @(negedge clk);
     penable = 1'b1;
     waits   = 0;
+    held    = 0;
     while (pready !== 1'b1) begin
+      if (rst_n !== 1'b1 || dut.tbl_busy !== 1'b0) held++;
       @(negedge clk);
       waits++;
       if (waits > 2 * TABLE_BOUND) begin
@@ -191,6 +215,21 @@ module tb_regs;
     rdata = prdata;
     err = pslverr;
     last_waits = waits;
+
+    // wait states against the register port figures
+    kind = access_kind(write, addr);
+    if (kind == AccessScalar && waits > 1) begin
+      fail($sformatf("%s %h took %0d wait states, at most 1", write ? "write" : "read", addr, waits
+           ));
+    end
+    if (kind == AccessTable && waits - held > 2) begin
+      fail($sformatf(
+           "%s %h took %0d wait states after TABLE_BUSY, at most 2",
+           write ? "write" : "read",
+           addr,
+           waits - held
+           ));
+    end
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -528,7 +567,6 @@ module tb_regs;
       w = $urandom_range(MASK_WORDS - 1);
       mask_shadow[w] = $urandom;
       wr(16'(`IZS_REG_MASK_BASE + 4 * w), mask_shadow[w], 0);
-      if (last_waits > 3) fail($sformatf("table write took %0d wait states", last_waits));
     end
     for (int i = 0; i < 200; i++) begin
       int c;
@@ -597,6 +635,13 @@ module tb_regs;
     end
     model_pending = 1'b1;
     model_activate();
+    // table accesses during the refill wait for it, then take at most two wait states
+    rd(16'(`IZS_REG_REMAP_BASE + 4 * 5), 32'h155, 0);
+    if (last_waits < 700)
+      fail($sformatf("REMAP read waited %0d cycles, not the refill", last_waits));
+    mask_shadow[24*9+11] = 32'h0BAD_F00D;
+    wr(16'(`IZS_REG_MASK_BASE + 4 * (24 * 9 + 11)), mask_shadow[24*9+11], 0);
+    rd(16'(`IZS_REG_MASK_BASE + 4 * (24 * 9 + 11)), mask_shadow[24*9+11], 0);
     wait_table_idle(busy);
     if (cfg_activate_pulses != pulses_before + 2)
       fail("activation count after back-to-back COMMITs");
