@@ -167,9 +167,31 @@ module tb_regs;
   // APB TRANSFERS
   int last_waits;
 
+  typedef enum int {
+    AccessScalar,
+    AccessTable,
+    AccessUntimed
+  } access_kind_e;
+
+  // A CMD write waits for a refill as a table access does. Unmapped addresses have no figure.
+  function automatic access_kind_e access_kind(input bit write, input [15:0] addr);
+    if (addr[1:0] != 2'b00) return AccessUntimed;
+    if (addr >= `IZS_REG_REMAP_BASE && addr < `IZS_REG_REMAP_BASE + 4 * 768) return AccessTable;
+    if (addr >= `IZS_REG_MASK_BASE && addr < `IZS_REG_MASK_BASE + 4 * MASK_WORDS)
+      return AccessTable;
+    if (addr == `IZS_REG_CMD && write) return AccessTable;
+    if (addr <= `IZS_REG_MEM_BASE_HI || (addr >= `IZS_REG_CMD && addr <= `IZS_REG_FRAME_HI))
+      return AccessScalar;
+    if (addr >= `IZS_REG_CNT_BASE && addr < `IZS_REG_CNT_BASE + 4 * `IZS_COUNTERS)
+      return AccessScalar;
+    return AccessUntimed;
+  endfunction
+
   task automatic apb(input bit write, input [15:0] addr, input [31:0] wdata, output [31:0] rdata,
                      output bit err);
     int waits;
+    int held;  // wait states in reset or with TABLE_BUSY set
+    access_kind_e kind;
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -181,7 +203,9 @@ module tb_regs;
     @(negedge clk);
     penable = 1'b1;
     waits   = 0;
+    held    = 0;
     while (pready !== 1'b1) begin
+      if (rst_n !== 1'b1 || dut.tbl_busy !== 1'b0) held++;
       @(negedge clk);
       waits++;
       if (waits > 2 * TABLE_BOUND) begin
@@ -191,6 +215,21 @@ module tb_regs;
     rdata = prdata;
     err = pslverr;
     last_waits = waits;
+
+    // wait states against the register port figures
+    kind = access_kind(write, addr);
+    if (kind == AccessScalar && waits > 1) begin
+      fail($sformatf("%s %h took %0d wait states, at most 1", write ? "write" : "read", addr, waits
+           ));
+    end
+    if (kind == AccessTable && waits - held > 2) begin
+      fail($sformatf(
+           "%s %h took %0d wait states after TABLE_BUSY, at most 2",
+           write ? "write" : "read",
+           addr,
+           waits - held
+           ));
+    end
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -344,6 +383,10 @@ module tb_regs;
     rd(`IZS_REG_CMD, 32'h0, 0);
     rd(`IZS_REG_IRQ_ENABLE, 32'h0, 0);
     rd(`IZS_REG_IRQ_STATUS, irq_expect, 0);
+    // FRAME_HI holds its reset value until the first FRAME_LO read
+    ing_frame = 48'h5A5A_0000_0000;
+    rd(`IZS_REG_FRAME_HI, 32'h0, 0);
+    ing_frame = 48'h0;
     rd(`IZS_REG_FRAME_LO, 32'h0, 0);
     rd(`IZS_REG_FRAME_HI, 32'h0, 0);
     for (int i = 0; i < `IZS_COUNTERS; i++) begin
@@ -398,6 +441,14 @@ module tb_regs;
     rd(`IZS_REG_BEAMS, 32'd64, 0);
     wr(`IZS_REG_BEAMS, 32'd65, 1);
     rd(`IZS_REG_BEAMS, 32'd64, 0);
+    // the whole word is compared with MAX_BEAMS
+    wr(`IZS_REG_BEAMS, 32'h80, 1);
+    wr(`IZS_REG_BEAMS, 32'h1_0005, 1);
+    wr(`IZS_REG_BEAMS, 32'h8000_0040, 1);
+    wr(`IZS_REG_BEAMS, 32'hFFFF_FFC0, 1);
+    rd(`IZS_REG_BEAMS, 32'd64, 0);
+    wr(`IZS_REG_BEAMS, 32'd0, 0);
+    rd(`IZS_REG_BEAMS, 32'd0, 0);
     wr(`IZS_REG_BEAMS, 32'd7, 0);
     beams_shadow = 7;
     wr(`IZS_REG_PASS_EN, 32'hFFFF_FFF5, 0);
@@ -424,7 +475,51 @@ module tb_regs;
     if (value !== status_expect(1'b0)) fail($sformatf("STATUS %h", value));
   endtask
 
+  task automatic test_frame_capture();
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [ 1:0] seen;
+    // the count carries into bit 32 between the two reads
+    ing_frame = 48'h7FFE_FFFF_FFFF;
+    rd(`IZS_REG_FRAME_LO, 32'hFFFF_FFFF, 0);
+    ing_frame = 48'h7FFF_0000_0003;
+    rd(`IZS_REG_FRAME_HI, 32'h0000_7FFE, 0);
+    rd(`IZS_REG_FRAME_HI, 32'h0000_7FFE, 0);
+    rd(`IZS_REG_FRAME_LO, 32'h0000_0003, 0);
+    rd(`IZS_REG_FRAME_HI, 32'h0000_7FFF, 0);
+
+    // no capture on other accesses
+    ing_frame = 48'h0123_8000_0000;
+    wr(`IZS_REG_FRAME_LO, 32'h0, 1);
+    rd(`IZS_REG_FRAME_HI, 32'h0000_7FFF, 0);
+    rd(`IZS_REG_ID, `IZS_ID_VALUE, 0);
+    rd(16'h0032, 32'h0, 1);
+    rd(`IZS_REG_FRAME_HI, 32'h0000_7FFF, 0);
+
+    // carry moved one edge at a time across the FRAME_LO read
+    seen = 2'b00;
+    for (int offset = 0; offset < 6; offset++) begin
+      ing_frame = 48'h0000_FFFF_FFFF;
+      fork
+        rd_value(`IZS_REG_FRAME_LO, low);
+        begin
+          repeat (offset) @(negedge clk);
+          ing_frame = 48'h0001_0000_0000;
+        end
+      join
+      rd_value(`IZS_REG_FRAME_HI, high);
+      if (low == 32'hFFFF_FFFF && high == 32'h0) seen[0] = 1'b1;
+      else if (low == 32'h0 && high == 32'h1) seen[1] = 1'b1;
+      else
+        fail($sformatf("carry %0d edges into the read: FRAME_LO %h, FRAME_HI %h", offset, low, high
+             ));
+    end
+    if (seen != 2'b11) fail($sformatf("carry sweep gave only outcome %b", seen));
+    ing_frame = 48'h0;
+  endtask
+
   task automatic test_errors();
+    bit [31:0] value;
     // unmapped and holes
     rd(16'h001C, 32'h0, 1);
     wr(16'h001C, 32'h1, 1);
@@ -451,8 +546,13 @@ module tb_regs;
     wr(`IZS_REG_CMD, 32'h4, 1);
     wr(`IZS_REG_CMD, 32'hFFFF_FFFF, 1);
     wr(`IZS_REG_CMD, 32'h1_0001, 1);
+    wr(`IZS_REG_CMD, 32'h8000_0002, 1);
+    wr(`IZS_REG_CMD, 32'h0100_0001, 1);
     wr(`IZS_REG_CMD, `IZS_CMD_STOP, 1);
     if (cfg_run_req !== 0 || cfg_stop_req !== 0) fail("command pulse on a refused command");
+    if (cfg_running !== 0) fail("RUN taken from a word with high bits set");
+    rd_value(`IZS_REG_STATUS, value);
+    if (value[1:0] !== 2'b00) fail($sformatf("STATUS %h after refused commands", value));
   endtask
 
   task automatic test_tables();
@@ -467,7 +567,6 @@ module tb_regs;
       w = $urandom_range(MASK_WORDS - 1);
       mask_shadow[w] = $urandom;
       wr(16'(`IZS_REG_MASK_BASE + 4 * w), mask_shadow[w], 0);
-      if (last_waits > 3) fail($sformatf("table write took %0d wait states", last_waits));
     end
     for (int i = 0; i < 200; i++) begin
       int c;
@@ -536,6 +635,13 @@ module tb_regs;
     end
     model_pending = 1'b1;
     model_activate();
+    // table accesses during the refill wait for it, then take at most two wait states
+    rd(16'(`IZS_REG_REMAP_BASE + 4 * 5), 32'h155, 0);
+    if (last_waits < 700)
+      fail($sformatf("REMAP read waited %0d cycles, not the refill", last_waits));
+    mask_shadow[24*9+11] = 32'h0BAD_F00D;
+    wr(16'(`IZS_REG_MASK_BASE + 4 * (24 * 9 + 11)), mask_shadow[24*9+11], 0);
+    rd(16'(`IZS_REG_MASK_BASE + 4 * (24 * 9 + 11)), mask_shadow[24*9+11], 0);
     wait_table_idle(busy);
     if (cfg_activate_pulses != pulses_before + 2)
       fail("activation count after back-to-back COMMITs");
@@ -741,6 +847,7 @@ module tb_regs;
     test_first_cycle_commit();
     test_reset_values();
     test_scalar_access();
+    test_frame_capture();
     test_errors();
     if (mode == "all" || mode == "tables") begin
       test_tables();
