@@ -218,12 +218,14 @@ counters and ``IRQ_STATUS`` at the end.
 
 Nothing at the ports shows which spectrum was dropped, because
 ``s_axis_spec_tready`` stays high and the rate at which ingest empties its
-FIFO is internal. A probe bound to ingest therefore counts its drop events,
-and the testbench gives each event to the spectrum whose beats or following
-window it falls in (32 cycles, or 1,000 cycles from the start of the stall
-to 8 frames after it). The model then dead-fills that slot. More than one
-event for a spectrum, an event outside every window, or a total that differs
-from ``CNT_DROPPED`` fails the test.
+FIFO is internal. A probe bound to ingest therefore counts a pulse that
+ingest raises within two cycles of the first beat of each spectrum it
+drops, and the testbench gives each pulse to the spectrum whose beats it
+falls in. The model then dead-fills that slot. The probe also counts the
+drop events, which for a run of dropped slots come only when the run is
+processed. More than one pulse for a spectrum, a drop event with no
+dropped spectrum waiting for it, or a total of events that differs from
+the model's count or from ``CNT_DROPPED`` fails the test.
 
 The STOP tests read ``STATUS`` and ``IRQ_STATUS`` in turn from STOP until
 STOPPING clears. Each read is dated by clock edge, as is every record

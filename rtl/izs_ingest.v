@@ -329,6 +329,22 @@ module izs_ingest #(
     end
   end
 
+  // DROP AT ARRIVAL
+  // Pulses once for each spectrum whose first beat finds no slot or no room in the order. A
+  // run is counted only when it is replayed, so this pulse is what ties a drop to its spectrum
+  // for the testbench. Nothing in the block reads it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg arrival_drop_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrival_drop_reg <= 1'b0;
+    end else begin
+      arrival_drop_reg <= first && first_live && !first_bad && (first_lost || first_full);
+    end
+  end
+
   assign ev_dropped  = dropped_reg;
   assign ev_bad_beam = bad_reg;
   assign ev_short    = short_reg;

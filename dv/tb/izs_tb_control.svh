@@ -2,8 +2,8 @@
     // Spectra lost inside ingest, STOP drains and a kill with reads outstanding. This file is
     // included in the body of izs_tb_env.
 
-    // Cycles after TLAST in which a drop event is taken, outside and around a write stall. A
-    // drop inside ingest may be known long after the spectrum's last beat.
+    // Cycles waited after TLAST, outside and around a write stall. A drop is tied to its
+    // spectrum on arrival, and the waits only pace the input.
     localparam int DropWindow = 32;
     localparam int LossWindow = 1000;
     localparam int DrainSlack = 2;  // cycles a status bit may trail the last record
@@ -33,7 +33,6 @@
     int drop_offset_min = 1 << 30;
     int drop_offset_max = -1;
     int spectra_lost = 0;
-    bit drop_window = 0;  // a spectrum is waiting for its drop event
     int drops_outside = 0;
     longint first_lost_frame = -1;
     longint last_lost_frame = -1;
@@ -117,9 +116,11 @@
         end
         if (drop_events != drop_seen) begin
           int offset = int'(ctl_cycle - last_first_beat);
-          if (!drop_window) drops_outside += drop_events - drop_seen;
+          int owed = drop_arrivals - drop_seen;  // spectra dropped on arrival with no event yet
+          int unowed = drop_events - drop_seen - (owed > 0 ? owed : 0);
+          if (unowed > 0) drops_outside += unowed;
           if (verbose) $display("[%0d] drop event %0d cycles after the first beat%s", cycle, offset,
-                                drop_window ? "" : ", outside every window");
+                                unowed > 0 ? ", with no dropped spectrum waiting" : "");
           drop_seen = drop_events;
           if (offset < drop_offset_min) drop_offset_min = offset;
           if (offset > drop_offset_max) drop_offset_max = offset;
@@ -190,9 +191,10 @@
     endtask
 
     // SPECTRA LOST INSIDE INGEST
-    // Nothing at the ports shows a drop, since TREADY stays high, so the drop events of ingest
-    // are counted by a bound probe and each is given to the spectrum in whose beats or
-    // following window it falls.
+    // Nothing at the ports shows a drop, since TREADY stays high. A bound probe counts the
+    // spectra that ingest drops on arrival, and each is given to the spectrum in whose beats it
+    // falls. The drop events of a run come only when the run is replayed, so they are counted
+    // apart and checked against the model at the end.
     task lossy_traffic(int count);
       longint start = cycle;
       for (int f = 0; f < count; f++) begin
@@ -202,17 +204,15 @@
         if (f == lose_from + lose_frames) mem.hold_write = 0;
         for (int b = 0; b < beams; b++) begin
           byte unsigned data[Channels];
-          int drops_at_start = drop_events;
+          int drops_at_start = drop_arrivals;
           int lost;
           gen.spectrum(b, t, data);
           mark_beat = 1;
-          drop_window = 1;
           source.send(b, SpecBeats, data);
           repeat (f >= lose_from && f < lose_from + lose_frames + 8 ? LossWindow : DropWindow)
             @(posedge sif.clk);
-          lost = drop_events - drops_at_start;
-          if (lost > 1) fail($sformatf("%0d drop events within spectrum %0d of beam %0d", lost, t, b));
-          drop_window = 0;
+          lost = drop_arrivals - drops_at_start;
+          if (lost > 1) fail($sformatf("%0d drops on arrival within spectrum %0d of beam %0d", lost, t, b));
           model.spectrum(b, SpecBeats, data, lost != 0);
           if (lost != 0) begin
             spectra_lost++;
