@@ -744,9 +744,10 @@ passes is processed as a dropped spectrum of that beam. A stream in beam order t
 a beam skipped inside a run is counted in ``CNT_DROPPED`` (or
 ``CNT_BAD_BEAM``) rather than ``CNT_MISSING``. A run holds at most 65,536
 slots. A dropped spectrum that the run cannot take, because its beam lies
-above the top beam or the run is full, is counted in ``CNT_DROPPED`` but
-has no place in the frame sequence, so a frame it would have begun merges
-with the one before (see Frames).
+above the top beam or its slots would take the run past 65,536, is counted
+in ``CNT_DROPPED`` but has no place in the frame sequence, so a frame it
+would have begun merges with the one before (see Frames). The run keeps its
+last beam, and a later spectrum whose slots still fit joins it.
 
 The length checks apply to every spectrum received while RUNNING, so a
 short or long spectrum is counted in ``CNT_SHORT`` or ``CNT_LONG`` even

@@ -49,7 +49,8 @@ Unit tests
      - length faults, frame tracking and dead fill, FIFO full, mask,
        zero-DM against the reciprocal table (n = 0, 1, 768, clamp at 0 and
        255), monotonic remap in both directions with broken entries, row
-       saturation at 1,023, boundary activation in processing order
+       saturation at 1,023, boundary activation in processing order, runs
+       of dropped slots up to the limit of 65,536
    * - scrunch
      - phases of every beam and pass, average and sum modes, straddling
        samples across native blocks, data starts and close tokens

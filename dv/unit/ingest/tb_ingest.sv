@@ -245,6 +245,7 @@ module tb_ingest;
   int start_bits[MAX_BEAMS];
   int start_kind[MAX_BEAMS];  // passes with a pending start of type start
   int n_short, n_long, n_bad, n_missing, n_dropped;
+  int arrival_drops = 0;  // spectra that find no slot or no room as they arrive
 
   Expect exp_q[$];
   Spectrum send_q[$];
@@ -443,44 +444,74 @@ module tb_ingest;
 
   // MODEL OF A RUN OF DROPPED SPECTRA
   // Once the order is full, a spectrum of beam x extends the run to x, slot by slot, and every
-  // slot the run passes is processed as a dropped spectrum of that beam.
+  // slot the run passes is processed as a dropped spectrum of that beam. With run_lazy set, the
+  // slots wait in run_backlog and are fed as the output drains, to keep the expected queue short.
+  localparam int RUN_LIMIT = 65536;
   int run_last;
   int run_top;
   bit run_wrapped;
+  int run_slots;
   int run_extra_slots;  // slots passed that no spectrum of the run filled
   int run_no_place;
+  bit run_lazy = 0;
+  int run_backlog[$];
 
   function automatic void feed_dropped(int beam);
     Spectrum d;
+    if (run_lazy) begin
+      run_backlog.push_back(beam);
+      return;
+    end
     d = new_spectrum(beam, 48, 1, 0);
     d.dropped = 1;
     model_feed(d);
   endfunction
 
+  // Dead slots carry no data, so the spectra fed here draw no random numbers.
+  task automatic feed_backlog(int ahead);
+    while (run_backlog.size() != 0) begin
+      while (run_backlog.size() != 0 && exp_q.size() < ahead) begin
+        Spectrum d;
+        d = new();
+        d.user = run_backlog.pop_front();
+        d.beats = 48;
+        d.tlast = 1;
+        d.dropped = 1;
+        model_feed(d);
+      end
+      @(negedge clk);
+    end
+  endtask
+
   function automatic void model_run_start(int beam);
     run_last = beam;
     run_top = MAX_BEAMS - 1;
     run_wrapped = 0;
+    run_slots = 1;
   endfunction
 
   function automatic void model_run_feed(Spectrum s);
+    int top;
+    int step;
+    if (s.user < MAX_BEAMS) arrival_drops++;
     if (s.user >= MAX_BEAMS) begin
       n_bad++;
       return;
     end
-    if (s.user > run_top) begin
+    top  = run_wrapped ? run_top : run_last;
+    step = s.user > run_last ? s.user - run_last : top - run_last + s.user + 1;
+    if (s.user > run_top || run_slots + step > RUN_LIMIT) begin
       n_dropped++;
       run_no_place++;
       return;
     end
+    run_slots += step;
     if (s.user > run_last) begin
       run_extra_slots += s.user - run_last - 1;
       for (int b = run_last + 1; b <= s.user; b++) feed_dropped(b);
     end else begin
-      if (!run_wrapped) begin
-        run_top = run_last;
-        run_wrapped = 1;
-      end
+      run_top = top;
+      run_wrapped = 1;
       run_extra_slots += run_top - run_last + s.user;
       for (int b = run_last + 1; b <= run_top; b++) feed_dropped(b);
       for (int b = 0; b <= s.user; b++) feed_dropped(b);
@@ -665,6 +696,7 @@ module tb_ingest;
   task automatic send(Spectrum s);
     Spectrum copy;
     copy = new s;
+    if (s.dropped) arrival_drops++;
     send_q.push_back(s);
     model_feed(copy);
   endtask
@@ -837,6 +869,19 @@ module tb_ingest;
     end
   end
 
+  // DROPS AT ARRIVAL
+  int arrival_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.arrival_drop_reg) arrival_pulses <= arrival_pulses + 1;
+  end
+
+  task automatic check_arrival_drops();
+    repeat (4) @(negedge clk);
+    if (arrival_pulses != arrival_drops)
+      fail($sformatf("%0d drop pulses at arrival, expected %0d", arrival_pulses, arrival_drops));
+  endtask
+
   // COUNTERS
   task automatic check_counters();
     bit [31:0] value;
@@ -945,6 +990,7 @@ module tb_ingest;
     end
     while (send_q.size() != 0 || sending) @(negedge clk);
     repeat (200) @(negedge clk);
+    check_arrival_drops();
     hold_ready = 0;
     stop();
     check_counters();
@@ -984,6 +1030,7 @@ module tb_ingest;
     model_run_start((sent - 1) % BEAMS);
     run_top = BEAMS - 1;
     run_wrapped = 1;
+    run_slots = after_run;
 
     // irregular arrivals into the run
     for (int i = 0; i < 80; i++) begin
@@ -1003,6 +1050,7 @@ module tb_ingest;
     repeat (20) @(negedge clk);
     if (!dut.run_valid_reg) fail("the run entered the order with the row stream held");
     if (run_extra_slots == 0 || run_no_place == 0) fail("no skipped slot or no spectrum without a place");
+    check_arrival_drops();
     $display("run began after %0d spectra, %0d skipped slots, %0d without a place, %0d dropped",
              sent - after_run, run_extra_slots, run_no_place, n_dropped);
 
@@ -1077,6 +1125,90 @@ module tb_ingest;
     stop();
     check_frame_count(frame + 1);
     check_counters();
+  endtask
+
+  // A run grown to its limit of 65,536 slots with the row stream held. Spectra of the top beam
+  // add a frame each. Near the limit a spectrum that needs more slots than are left is refused,
+  // smaller steps bring the run to exactly the limit, and a spectrum of one slot and one of a
+  // frame then find it full. The refused ones are counted with no place. The run is then
+  // replayed slot by slot and normal frames follow.
+  task automatic scenario_run_limit();
+    int sent;
+    int left;
+    int refused;
+    make_remap(1, 0, 2);
+    make_masks(MAX_BEAMS, 5, -1);
+    set_ctrl(0, 128, 0);
+    set_scalars(MAX_BEAMS, 4'b0001, 16'h0800);
+    commit();
+    run();
+    hold_ready = 1;
+
+    // in beam order until a run begins
+    sent = 0;
+    while (!dut.run_valid_reg) begin
+      Spectrum s;
+      s = new_spectrum(sent % MAX_BEAMS, 48, 1, $urandom_range(40, 200));
+      s.dropped = sent >= MAX_BEAMS;
+      send(s);
+      while (send_q.size() != 0 || sending) @(negedge clk);
+      @(negedge clk);
+      sent++;
+      if (sent > 6 * MAX_BEAMS) $fatal(1, "no run after %0d spectra", sent);
+    end
+    model_run_start((sent - 1) % MAX_BEAMS);
+    run_lazy = 1;
+
+    // up to the top beam, then a frame per spectrum
+    if (run_last != MAX_BEAMS - 1) send_into_run(MAX_BEAMS - 1);
+    while (RUN_LIMIT - run_slots >= MAX_BEAMS) send_into_run(MAX_BEAMS - 1);
+    left = RUN_LIMIT - run_slots;
+    refused = left > 0;
+    if (left > 0) send_into_run(MAX_BEAMS - 1);
+    if (left == 1) begin
+      send_into_run(0);
+    end else if (left > 1) begin
+      send_into_run(left - 2);
+      send_into_run(left - 1);
+    end
+    if (run_slots != RUN_LIMIT || run_no_place != refused)
+      fail($sformatf("model run of %0d slots, %0d without a place", run_slots, run_no_place));
+
+    // full
+    send_into_run((run_last + 1) % MAX_BEAMS);
+    send_into_run(MAX_BEAMS - 1);
+    if (run_no_place != refused + 2)
+      fail($sformatf("%0d spectra without a place, expected %0d", run_no_place, refused + 2));
+    while (send_q.size() != 0 || sending) @(negedge clk);
+    repeat (20) @(negedge clk);
+    if (!dut.run_valid_reg) fail("the run entered the order with the row stream held");
+    if (dut.run_count_reg != 16'hFFFF)
+      fail($sformatf("run of %0d slots, expected %0d", dut.run_count_reg + 1, RUN_LIMIT));
+    check_arrival_drops();
+    $display("run began after %0d spectra and holds %0d slots (%0d left before the last steps), %0d spectra without a place, cycle %0d",
+             sent, run_slots, left, run_no_place, cycle);
+
+    // release and replay
+    hold_ready = 0;
+    feed_backlog(64);
+    run_lazy = 0;
+    wait_outputs();
+    check_frame_count(frame + 1);
+    check_counters();
+    for (int f = 0; f < 2; f++) begin
+      send_frame(MAX_BEAMS, 0);
+      throttle(8);
+    end
+    stop();
+    check_frame_count(frame + 1);
+    check_counters();
+  endtask
+
+  task automatic send_into_run(int beam);
+    Spectrum s;
+    s = new_spectrum(beam, 48, 1, 100);
+    send_q.push_back(s);
+    model_run_feed(s);
   endtask
 
   // Variant 0 removes a beam and disables pass 1 with new tables and CTRL. Variant 1 adds a
@@ -1326,6 +1458,7 @@ module tb_ingest;
       "merged_frame": scenario_merged_frame();
       "stop_midspectrum": scenario_stop_midspectrum();
       "queue_full": scenario_queue_full();
+      "run_limit": scenario_run_limit();
       default: $fatal(1, "unknown MODE %s", mode);
     endcase
     if (spectra_out == 0) fail("no spectrum came out");

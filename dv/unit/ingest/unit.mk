@@ -1,5 +1,5 @@
 TESTS += ingest_rows ingest_framing ingest_drop ingest_boundary ingest_boundary_add ingest_reset ingest_boundary_close \
-  ingest_merged_frame ingest_stop_midspectrum ingest_queue_full
+  ingest_merged_frame ingest_stop_midspectrum ingest_queue_full ingest_run_limit
 QUICK_TESTS += ingest_rows ingest_merged_frame ingest_stop_midspectrum ingest_queue_full
 INGEST_F := dv/unit/ingest/files.f
 INGEST_STATE := $(call sim_random_state,izs_ingest izs_regs)
@@ -13,3 +13,4 @@ $(eval $(call sim_test,ingest_boundary_close,$(INGEST_F),tb_ingest,$(INGEST_STAT
 $(eval $(call sim_test,ingest_merged_frame,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=merged_frame +GAP=10))
 $(eval $(call sim_test,ingest_stop_midspectrum,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=stop_midspectrum +READY=90))
 $(eval $(call sim_test,ingest_queue_full,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=queue_full))
+$(eval $(call sim_test,ingest_run_limit,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=run_limit +WATCHDOG=20000000))

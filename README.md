@@ -156,8 +156,9 @@ This tree is not a release: `make pnr` does not pass, and `make perf` and the RT
   committed.
 - Ingest keeps the slots of spectra dropped while its order is full as one run of slots
   (see the specification, Input and framing). A dropped spectrum whose beam lies above the
-  run's top beam, or that arrives when the run holds 65,536 slots, gets no place, so a frame
-  it would have begun merges with the one before. The 65,536-slot limit was not tested.
+  run's top beam, or whose slots would take the run past 65,536, gets no place, so a frame
+  it would have begun merges with the one before. `ingest_run_limit` fills a run to exactly
+  65,536 slots, with one spectrum refused on the way, and replays it.
 - After a kill, the scheduler marks the started successor of the killed job cold, and the
   fetcher skips that job's carry reads not yet issued. A carry read of the successor issued
   before the kill is not undone, so it could bring back a record the killed job never wrote.
