@@ -159,6 +159,13 @@ This tree is not a release: `make pnr` does not pass, and `make perf` and the RT
   run's top beam, or whose slots would take the run past 65,536, gets no place, so a frame
   it would have begun merges with the one before. `ingest_run_limit` fills a run to exactly
   65,536 slots, with one spectrum refused on the way, and replays it.
+- The top-level model gives every dropped spectrum a slot of its own, counts the beams
+  skipped before it in `CNT_MISSING` and counts a dropped spectrum of a beam at or above
+  `BEAMS` in `CNT_DROPPED`. The specification counts a beam skipped inside a run in
+  `CNT_DROPPED`, a dropped spectrum whose beam proves bad in `CNT_BAD_BEAM`, and gives no slot
+  to a spectrum the run cannot take. The two agree for a stream in beam order with every beam
+  present, which is all that `top_desc_loss` sends. The ingest unit bench models the run as
+  specified.
 - After a kill, the scheduler marks the started successor of the killed job cold, and the
   fetcher skips that job's carry reads not yet issued. A carry read of the successor issued
   before the kill is not undone, so it could bring back a record the killed job never wrote.
