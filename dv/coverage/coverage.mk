@@ -1,5 +1,8 @@
-# The guard lets the top Makefile include this file while a recursive call also names it.
+# The guard lets the top Makefile include this file while a recursive call also names it. The
+# test table below costs about a second of CPU per make call, so it is only read when a goal
+# needs it, and make test and the mutants, which call make once per test, skip it.
 ifndef COV_MK_INCLUDED
+ifneq ($(filter coverage coverage-times cov-%,$(MAKECMDGOALS)),)
 COV_MK_INCLUDED := 1
 
 COV_SELF := $(lastword $(MAKEFILE_LIST))
@@ -16,8 +19,8 @@ COV_BUILD_JOBS.tb_top ?= 8
 # last seconds, so it is built at -O0.
 COV_OPT_FAST ?= -O1
 COV_OPT_FAST.tb_ingest ?= -O0
-# Tops of the slowest builds, slowest first
-COV_SLOW_TOPS ?= tb_top tb_tree2 tb_ingest tb_tree1 tb_back
+# CPU seconds of each run in the last full run (make coverage-times)
+COV_TIMES ?= dv/coverage/run_times.txt
 COV_RUN_TIMEOUT ?= 3600
 COV_EXCLUSIONS ?= dv/coverage/exclusions.txt
 COV_KNOWN_UNMET ?= dv/coverage/known_unmet.txt
@@ -59,7 +62,6 @@ COV_UNKNOWN := $(foreach test,$(COV_TESTS),$(if $(COV_TOP.$(test)),,$(test)))
 # BUILD GROUPS
 # Tests that share a file list and a top module share one build.
 cov_group = $(subst /,.,$(basename $(COV_LIST.$(1)))).$(COV_TOP.$(1))
-cov_reverse = $(if $(1),$(call cov_reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
 cov_sublists = $(shell sed -n 's/^-f[[:space:]]*//p' $(1))
 cov_all_lists = $(1) $(foreach list,$(call cov_sublists,$(1)),$(call cov_all_lists,$(list)))
 # The cover points are bound into izs_top, izs_regs and izs_ingest, so builds with one of them
@@ -74,11 +76,14 @@ COV_NO_RTL := $(foreach test,$(filter-out $(COV_UNKNOWN),$(COV_TESTS)),\
 COV_KNOWN := $(filter-out $(COV_UNKNOWN) $(COV_NO_RTL),$(COV_TESTS))
 COV_GROUPS := $(sort $(foreach test,$(COV_KNOWN),$(call cov_group,$(test))))
 
-# Tests of the slowest builds start first, in the order of COV_SLOW_TOPS, then the others from
-# the end of TESTS.
-cov_slow = $(foreach top,$(COV_SLOW_TOPS),$(foreach test,$(1),$(if $(filter $(COV_TOP.$(test)),$(top)),$(test))))
-COV_ORDER := $(call cov_slow,$(COV_KNOWN)) \
-  $(call cov_reverse,$(filter-out $(call cov_slow,$(COV_KNOWN)),$(COV_KNOWN)))
+# RUN ORDER
+# The longest runs start first, so that the short ones fill the cores at the end. A build starts
+# when make reaches its first run, and the top-level build, whose runs are the longest, starts
+# first. A test without a time in COV_TIMES is put at the front, since it may be long.
+COV_ORDER := $(shell printf '%s\n' $(COV_KNOWN) | \
+  awk 'FILENAME != "-" { if ($$2 ~ /^[0-9.]+$$/) seconds[$$1] = $$2; next } \
+    { print ($$1 in seconds ? seconds[$$1] : 1e9), $$1 }' $(wildcard $(COV_TIMES)) - | \
+  sort -s -k1,1gr | cut -d' ' -f2)
 
 # Verilator skips a build whose sources and options are unchanged. Its own make runs outside the
 # jobserver, so --build-jobs sets its parallelism and the runs are not starved of job slots.
@@ -125,7 +130,7 @@ $(foreach test,$(COV_KNOWN),$(if $(filter cov-build-$(call cov_group,$(test)),$(
   $(eval $(call cov_build_rule,$(call cov_group,$(test)),$(COV_LIST.$(test)),$(COV_TOP.$(test))))))
 $(foreach test,$(COV_KNOWN),$(eval $(call cov_run_rule,$(test),$(call cov_group,$(test)))))
 
-.PHONY: coverage cov-runs
+.PHONY: coverage coverage-times cov-runs
 
 cov-runs: $(addprefix cov-run-,$(COV_ORDER))
 
@@ -137,6 +142,7 @@ coverage:
 	@for tool in verilator verilator_coverage $(COV_TIMER); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+	@[ -f $(COV_TIMES) ] || { echo "coverage: missing list of run times $(COV_TIMES)"; exit 1; }
 	@rm -rf $(COV_DIR)/dat $(COV_DIR)/results $(COV_DIR)/logs $(COV_DIR)/annotated; \
 	mkdir -p $(COV_DIR)/results; \
 	date +%s > $(COV_DIR)/start; \
@@ -165,4 +171,25 @@ coverage:
 	  2> /dev/null | awk '{ sum += $$1 + $$2 } END { printf "%d", sum }') s in all"; \
 	exit $$status
 
+# The list takes the CPU seconds of every run of the last make coverage, passed or failed, and
+# keeps the old time of a test that did not run there. Tests no longer in TESTS are dropped.
+coverage-times:
+	@set -e; \
+	ls $(COV_DIR)/logs/*.cpu > /dev/null 2>&1 || { echo "coverage-times: no run logs in $(COV_DIR)/logs"; exit 1; }; \
+	for file in $(COV_DIR)/logs/*.cpu; do \
+	  case $$file in */build.*) continue ;; esac; \
+	  tail -n 1 $$file | awk -v name=$$(basename $$file .cpu) '{ printf "%s %d\n", name, $$1 + $$2 + 0.5 }'; \
+	done > $(COV_TIMES).new; \
+	printf '%s\n' $(COV_KNOWN) > $(COV_TIMES).tests; \
+	touch $(COV_TIMES); \
+	{ echo "# Written by make coverage-times: CPU seconds of each run in make coverage, longest first"; \
+	  awk 'FILENAME == ARGV[1] { known[$$1] = 1; next } \
+	    FILENAME == ARGV[2] { seen[$$1] = 1 } \
+	    $$1 in known && $$2 ~ /^[0-9.]+$$/ && (FILENAME == ARGV[2] || !($$1 in seen))' \
+	    $(COV_TIMES).tests $(COV_TIMES).new $(COV_TIMES) | sort -k2,2nr -k1,1; \
+	} > $(COV_TIMES).all; \
+	mv $(COV_TIMES).all $(COV_TIMES); rm -f $(COV_TIMES).new $(COV_TIMES).tests; \
+	echo "coverage-times: $$(grep -vc '^#' $(COV_TIMES)) runs in $(COV_TIMES)"
+
+endif
 endif
