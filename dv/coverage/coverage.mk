@@ -19,6 +19,9 @@ COV_BUILD_JOBS.tb_top ?= 8
 # last seconds, so it is built at -O0.
 COV_OPT_FAST ?= -O1
 COV_OPT_FAST.tb_ingest ?= -O0
+# The builds compile the same Verilator runtime files, about 25 s of CPU each, which a compiler
+# cache (ccache) compiles once. The cache stays in the build folder.
+COV_OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
 # CPU seconds of each run in the last full run (make coverage-times)
 COV_TIMES ?= dv/coverage/run_times.txt
 COV_RUN_TIMEOUT ?= 3600
@@ -92,10 +95,12 @@ define cov_build_rule
 cov-build-$(1):
 	@mkdir -p $(COV_DIR)/obj/$(1) $(COV_DIR)/logs
 	@start=$$$$(date +%s); \
-	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(COV_TIMER) -f '%U %S' -o $(COV_DIR)/logs/build.$(1).cpu \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(if $(COV_OBJCACHE),CCACHE_DIR=$(abspath $(COV_DIR))/ccache) \
+	  $(COV_TIMER) -f '%U %S' -o $(COV_DIR)/logs/build.$(1).cpu \
 	  verilator --binary --timing --assert -Wno-fatal \
 	  --x-initial unique $(COV_FLAGS) --build-jobs $(or $(COV_BUILD_JOBS.$(3)),$(COV_BUILD_JOBS)) \
-	  -MAKEFLAGS OPT_FAST=$(or $(COV_OPT_FAST.$(3)),$(COV_OPT_FAST)) -f $(2) $(if $(call cov_has_bound,$(2)),$(COV_POINTS)) \
+	  -MAKEFLAGS OPT_FAST=$(or $(COV_OPT_FAST.$(3)),$(COV_OPT_FAST)) \
+	  $(if $(COV_OBJCACHE),-MAKEFLAGS OBJCACHE=$(COV_OBJCACHE)) -f $(2) $(if $(call cov_has_bound,$(2)),$(COV_POINTS)) \
 	  --top-module $(3) -Mdir $(COV_DIR)/obj/$(1) -o sim $(VERILATOR_OPTIONS) \
 	  > $(COV_DIR)/logs/build.$(1).log 2>&1 || \
 	  { echo "FAIL build $(1) ($(COV_DIR)/logs/build.$(1).log)"; exit 1; }; \
@@ -146,7 +151,7 @@ coverage:
 	@rm -rf $(COV_DIR)/dat $(COV_DIR)/results $(COV_DIR)/logs $(COV_DIR)/annotated; \
 	mkdir -p $(COV_DIR)/results; \
 	date +%s > $(COV_DIR)/start; \
-	echo "coverage: $(words $(COV_KNOWN)) tests in $(words $(COV_GROUPS)) builds"
+	echo "coverage: $(words $(COV_KNOWN)) tests in $(words $(COV_GROUPS)) builds, compiler cache $(or $(COV_OBJCACHE),none)"
 	@$(MAKE) --no-print-directory -f $(COV_TOP_MAKEFILE) -f $(COV_SELF) -k -j$(COV_JOBS) cov-runs \
 	  BUILD=$(BUILD) SEED=$(SEED) BEAMS=$(BEAMS) COV_TESTS="$(COV_TESTS)" || true
 	@start=$$(cat $(COV_DIR)/start); \
