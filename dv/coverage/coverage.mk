@@ -16,9 +16,12 @@ COV_BUILD_JOBS.tb_top ?= 8
 # Code instrumented for coverage is several times larger, and -O1 compiles it in about half the
 # time of the default -Os. The ingest testbench compiles into one coroutine of about 130,000
 # lines that takes half an hour at -O1 on a loaded machine and one minute at -O0, and its runs
-# last seconds, so it is built at -O0.
+# last seconds, so it is built at -O0. The top-level runs take most of the CPU of a coverage run,
+# and at -Os they run about 9% faster than at -O1. That saves about 1,200 s of CPU in a full run
+# against about 700 s more in the build. -O2 builds four times longer than -O1 and runs slower.
 COV_OPT_FAST ?= -O1
 COV_OPT_FAST.tb_ingest ?= -O0
+COV_OPT_FAST.tb_top ?= -Os
 # The builds compile the same Verilator runtime files, about 25 s of CPU each, which a compiler
 # cache (ccache) compiles once. The cache stays in the build folder.
 COV_OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
