@@ -209,10 +209,11 @@ counters and ``IRQ_STATUS`` at the end.
    * - ``top_kill_half``
      - Block 0's jobs finish, then the output is held from frame 1,524 until
        40 frames before block 4, so block 1's jobs are still running when
-       block 4 opens. The read latency is 4,000 cycles around that frame.
-       The job holding slot 0 is killed with reads outstanding, and the
-       writer writes that buffer before they return (counted at the memory
-       port, at least once). No record, no later job and no level-1 word may
+       block 4 opens. From the release on, the memory holds every read of a
+       slot-0 buffer until the writer's first burst to that buffer, so the
+       job holding slot 0 is killed with reads outstanding and the writer
+       writes that buffer before they return, whichever beam's job runs
+       (counted at the memory port, at least once). No record, no later job and no level-1 word may
        differ from the model, which searches nothing of the shed jobs and
        starts the next job of each beam cold.
 

@@ -27,6 +27,7 @@ class izs_tb_burst;
   int beat = 0;
   longint ready_at;
   bit [1:0] resp = 0;
+  bit held = 0;  // waits for a write to its buffer
 endclass
 
 class izs_tb_axi_mem;
@@ -50,6 +51,9 @@ class izs_tb_axi_mem;
   // block buffers of 2 MiB from buf_lo up to buf_hi, for the write and read meeting count
   bit [39:0] buf_lo = 0;
   bit [39:0] buf_hi = 0;
+  // Reads of these buffers wait until a write burst to the same buffer is accepted, then
+  // return what memory holds by then.
+  int hold_buffers[$];
 
   // state
   bit [255:0] store[bit [34:0]];
@@ -69,6 +73,7 @@ class izs_tb_axi_mem;
   int write_errors = 0;
   int max_outstanding = 0;
   int buffer_meetings = 0;  // buffer writes with reads of the same buffer outstanding
+  int held_reads = 0;
 
   // previous cycle, for the stable-while-valid rule
   logic [52:0] aw_prev;
@@ -110,6 +115,30 @@ class izs_tb_axi_mem;
     aw_wait = 0;
     w_wait = 0;
     ar_wait = 0;
+  endfunction
+
+  function int buffer_of(bit [39:0] addr);
+    if (addr < buf_lo || addr >= buf_hi) return -1;
+    return int'((addr - buf_lo) >> 21);
+  endfunction
+
+  function bit held_buffer(int key);
+    foreach (hold_buffers[i]) if (hold_buffers[i] == key) return 1;
+    return 0;
+  endfunction
+
+  // The first write burst to a held buffer ends its hold.
+  function void release_buffer(int key);
+    foreach (hold_buffers[i])
+      if (hold_buffers[i] == key) begin
+        hold_buffers.delete(i);
+        break;
+      end
+    foreach (r_list[i])
+      if (r_list[i].held && buffer_of(r_list[i].addr) == key) begin
+        r_list[i].held = 0;
+        r_list[i].ready_at = cycle + 1;
+      end
   endfunction
 
   function bit [1:0] match(bit is_read, bit [39:0] addr);
@@ -189,12 +218,14 @@ class izs_tb_axi_mem;
       b.resp = match(0, b.addr);
       if (b.resp != 0) write_errors++;
       writes++;
-      if (b.addr >= buf_lo && b.addr < buf_hi)
+      if (buffer_of(b.addr) >= 0) begin
         foreach (r_list[i])
-          if (r_list[i].addr >= buf_lo && (r_list[i].addr - buf_lo) >> 21 == (b.addr - buf_lo) >> 21) begin
+          if (buffer_of(r_list[i].addr) == buffer_of(b.addr)) begin
             buffer_meetings++;
             break;
           end
+        if (held_buffer(buffer_of(b.addr))) release_buffer(buffer_of(b.addr));
+      end
       aw_q.push_back(b);
       while (aw_q.size() > 0 && w_early.size() > 0) write_data(w_early.pop_front(), w_early_last.pop_front());
     end
@@ -237,6 +268,11 @@ class izs_tb_axi_mem;
         if (listener != null) listener.mem_read_error(b.addr, b.len + 1, b.resp);
       end
       b.ready_at = cycle + latency + $urandom_range(0, jitter);
+      if (buffer_of(b.addr) >= 0 && held_buffer(buffer_of(b.addr))) begin
+        b.held = 1;
+        b.ready_at = longint'(1) << 61;
+        held_reads++;
+      end
       r_list.push_back(b);
       reads++;
       if (r_list.size() > 32) fail($sformatf("%0d reads outstanding", r_list.size()));

@@ -14,9 +14,7 @@
     int lose_frames = 0;
     int hold_from = -1;  // frames in which the output is held
     int hold_until = -1;
-    int slow_from = -1;  // frames with a long read latency
-    int slow_to = -1;
-    int slow_latency = 0;
+    int reopen_hold_from = -1;  // frame from which reads of slot 0 wait for its next write
     int stop_hold = 0;  // cycles the output stays held after STOP
     int stop_write_hold = 0;  // cycles the memory write channel stays held after STOP
     int group_hold = 0;  // cycles the output is held after each group once released
@@ -80,14 +78,14 @@
           stop_write_hold = 20_000;
         end
         // Block 0's jobs finish, block 1's wait at the output, and the one running when block 4
-        // opens is killed, since it still holds slot 0.
+        // opens is killed, since it still holds slot 0. Reads of slot 0 issued after the output
+        // is released wait in memory until the writer's first burst of block 4 to the same
+        // buffer, so the write meets them whichever beam's job runs then.
         "kill_half": begin
           frames = 4400;
           hold_from = Block + 500;
           hold_until = 4 * Block - 40;
-          slow_from = 4 * Block - 8;
-          slow_to = 4 * Block + 16;
-          slow_latency = 4000;
+          reopen_hold_from = 4 * Block - 40;
           allow_shed = 1;
         end
         default: ;
@@ -142,20 +140,17 @@
             sink.hold = 0;
           end
         join_none
-      if (slow_from >= 0)
+      if (reopen_hold_from >= 0)
         fork
           begin
-            int latency = mem.latency;
-            wait (model.frame >= slow_from);
-            mem.latency = slow_latency;
+            wait (model.frame >= reopen_hold_from);
+            for (int b = 0; b < beams; b++) mem.hold_buffers.push_back(16 * b);
             if (verbose) begin
               wait (model.frame >= 4 * Block);
               foreach (mem.r_list[i])
-                $display("[%0d] frame %0d: read outstanding at buffer %0d", cycle, model.frame,
-                         (mem.r_list[i].addr - model.mem_base) >> 21);
+                $display("[%0d] frame %0d: read outstanding at buffer %0d%s", cycle, model.frame,
+                         mem.buffer_of(mem.r_list[i].addr), mem.r_list[i].held ? ", held" : "");
             end
-            wait (model.frame >= slow_to);
-            mem.latency = latency;
           end
         join_none
       case (test)
@@ -352,8 +347,8 @@
           if (sb.shed_summaries == shed_summaries_at_stop) fail("no SHED summary waited at STOP");
         end
         "kill_half": begin
-          $display("  buffer writes meeting outstanding reads of the same buffer %0d, SHED summaries %0d",
-                   mem.buffer_meetings, sb.shed_summaries);
+          $display("  buffer writes meeting outstanding reads of the same buffer %0d, reads held for a write %0d, SHED summaries %0d",
+                   mem.buffer_meetings, mem.held_reads, sb.shed_summaries);
           if (mem.buffer_meetings == 0) fail("no buffer was written while reads of it were outstanding");
           if (sb.shed_summaries == 0) fail("no job was shed");
         end
