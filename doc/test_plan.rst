@@ -134,8 +134,11 @@ Top-level directed tests
        frame across a frame start and returns the old count, then the new
        one, with ``FRAME_HI`` zero. A mask change activates at frame 1,024,
        which puts a configuration start at position 512 of pass-1 block 0,
-       so the job of pass-1 block 1 starts in its previous block. STOP is
-       written with a second COMMIT pending, RUN, STOP and COMMIT follow
+       so the job of pass-1 block 1 starts in its previous block. A
+       threshold change activates at frame 2,048, and a ``SNR_THR`` write
+       completes on its activation edge, timed by the activation at frame
+       1,024. It must end in PSLVERR and change nothing. STOP is
+       written with a third COMMIT pending, RUN, STOP and COMMIT follow
        while STOPPING, and the COMMIT activates at the end of the drain.
        Records are bit-exact.
    * - COMMIT on a boundary edge (``top_commit_edge``)

@@ -160,7 +160,9 @@
 
     // COMMANDS AGAINST BOUNDARIES AND FRAME STARTS
     // meet_stop: a mask change activates at frame 1,024, which puts a configuration start at
-    // position 512 of pass-1 block 0, and STOP is written mid-block while a second COMMIT is
+    // position 512 of pass-1 block 0. A threshold change activates at frame 2,048, and a
+    // shadow write completes on its activation edge, whose delay after the first beat is taken
+    // from the activation at frame 1,024. STOP is written mid-block while a third COMMIT is
     // pending. stop_edge: STOP completes on the boundary edge of frame 1,024 with the COMMIT
     // pending.
     task meet_stop_test();
@@ -180,6 +182,9 @@
       int sweep_value[$];
       longint sweep_offset[$];
       bit begun = 0;
+      longint activation_sent = -1;  // first beat of frame 1,024
+      int activation_latency = -1;
+      int shadow_waits = -1;
 
       // a refused RUN gives the wait states of a command write
       reg_write(RegCmd, CmdRun);
@@ -233,6 +238,16 @@
           reg_write(RegMask + 16'(4 * 3), gen.mask[0][3]);
           reg_write(RegCmd, CmdCommit);
         end
+        if (f == Block + 500 && !on_edge) begin
+          longint activated = first_after(izs_tb_watch_pkg::activate_at, activation_sent);
+          if (activated < 0) fail("no activation seen at frame 1024");
+          activation_latency = int'(activated - activation_sent);
+          reg_write(RegSnrThr, snr_thr + 16'h0020);
+          reg_write(RegCmd, CmdCommit);
+          // a refused shadow write gives the wait states of the one on the activation edge
+          reg_write(RegSnrThr, snr_thr + 16'h0700);
+          shadow_waits = apb.waits;
+        end
         if (f == commit_frame) begin
           reg_write(RegSnrThr, snr_thr + 16'h0040);
           apb.write(RegIrqStatus, 32'h1 << `IZS_IRQ_COMMIT_DONE, err);
@@ -240,7 +255,9 @@
           reg_read(RegStatus, value);
           if (!value[1]) fail($sformatf("STATUS %h after COMMIT while running", value));
         end
-        send_frame(f, next, 1, data);
+        if (f == 2 * Block && !on_edge) write_on_activation(f, next, activation_latency, shadow_waits);
+        else send_frame(f, next, 1, data);
+        if (f == Block) activation_sent = next;
         next = izs_tb_watch_pkg::now + (f % Block == Block - 1 ? 4 : 1) * frame_cycles;
       end
 
@@ -284,6 +301,36 @@
       reg_read(RegSnrThr, value);
       if (value != model.active.snr_thr || value != snr_thr + 16'h0040)
         fail($sformatf("SNR_THR %h after the drain, model %h", value, model.active.snr_thr));
+    endtask
+
+    // SHADOW WRITE ON THE ACTIVATION EDGE
+    // Frame f begins on edge at and activates a pending COMMIT after latency edges, as the
+    // frame of the previous boundary did. A shadow write completing on that edge must be
+    // refused and leave the shadow unchanged.
+    task write_on_activation(longint f, longint at, int latency, int waits);
+      byte unsigned data[Channels];
+      bit [31:0] value;
+      bit err;
+      bit want = model.apb_write(RegSnrThr, snr_thr + 16'h0780);
+      longint activated;
+      longint done_at;
+      if (latency < 0 || waits < 0) fail("activation latency or write wait states not measured");
+      fork
+        send_frame(f, at, 1, data);
+        begin
+          apb_at(1, RegSnrThr, snr_thr + 16'h0780, at + latency, waits, value, err);
+          done_at = izs_tb_watch_pkg::now;
+        end
+      join
+      activated = first_after(izs_tb_watch_pkg::activate_at, at);
+      $display("[%0d] shadow write done on edge %0d, activation of frame %0d on edge %0d", cycle, done_at,
+               f, activated);
+      if (err !== want) fail($sformatf("shadow write on the activation edge: PSLVERR %0d, expected %0d", err, want));
+      if (activated != at + latency) fail($sformatf("activation on edge %0d, %0d edges after the first beat of frame %0d, expected %0d",
+                                                    activated, activated - at, f, latency));
+      reg_read(RegSnrThr, value);
+      if (value != model.shadow.snr_thr)
+        fail($sformatf("SNR_THR %h after the write on the activation edge, committed %h", value, model.shadow.snr_thr));
     endtask
 
     // COMMIT ON THE BOUNDARY EDGE
@@ -520,6 +567,7 @@
           if (izs_tb_watch_pkg::run_stopping == 0) fail("no RUN refused while STOPPING");
           if (izs_tb_watch_pkg::stop_stopping == 0) fail("no STOP refused while STOPPING");
           if (izs_tb_watch_pkg::start_prev_cfg == 0) fail("no job with a configuration start in its previous block");
+          if (izs_tb_watch_pkg::shadow_write_at_activation == 0) fail("no shadow write refused on an activation edge");
           if (job == null || !job.cfg_edge || job.vstart != 512)
             fail("pass 1 block 1 has no configuration start at position 512 of block 0");
         end

@@ -1316,6 +1316,9 @@ package izs_tb_pkg;
             $display("  largest level-2 value in pass %0d: %0d", p, sb.l2_max[p]);
             if (sb.l2_max[p] < (1 << 18)) fail($sformatf("pass %0d level 2 stayed below 2^18", p));
           end
+        "pending_write":
+          $display("  shadow writes refused on the activation edge %0d",
+                   izs_tb_watch_pkg::shadow_write_at_activation);
         "cfg_change": begin
           job = model.find_job(0, 0, 1);
           if (job == null || !job.cfg_edge) fail("the mask change left no CFG_EDGE job");

@@ -11,7 +11,9 @@ endmodule
 // REGISTERS
 // Stamps use the count of the edge they are sampled on, so they compare with now read after
 // a falling edge.
-module izs_tb_watch_regs (
+module izs_tb_watch_regs #(
+    parameter int MAX_BEAMS = 64
+) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     s_apb_psel,
@@ -39,6 +41,13 @@ module izs_tb_watch_regs (
     automatic bit done = s_apb_psel === 1'b1 && s_apb_penable === 1'b1 && s_apb_pready === 1'b1;
     automatic bit cmd = done && s_apb_pwrite === 1'b1 && s_apb_paddr == `IZS_REG_CMD;
     automatic bit ok = s_apb_pslverr !== 1'b1;
+    automatic bit shadow = s_apb_paddr == `IZS_REG_CTRL || s_apb_paddr == `IZS_REG_PASS_EN ||
+        s_apb_paddr == `IZS_REG_SNR_THR ||
+        (s_apb_paddr == `IZS_REG_BEAMS && s_apb_pwdata <= MAX_BEAMS) ||
+        (s_apb_paddr[1:0] == 2'b00 && s_apb_paddr >= `IZS_REG_REMAP_BASE &&
+         s_apb_paddr < `IZS_REG_REMAP_BASE + 4 * `IZS_CHANNELS) ||
+        (s_apb_paddr[1:0] == 2'b00 && s_apb_paddr >= `IZS_REG_MASK_BASE &&
+         s_apb_paddr < `IZS_REG_MASK_BASE + 4 * 24 * MAX_BEAMS);
     if (rst_n !== 1'b1) commit_pending = 1'b0;
     else begin
       if (ing_boundary === 1'b1) begin
@@ -59,6 +68,10 @@ module izs_tb_watch_regs (
       if (cmd && !ok && s_apb_pwdata == `IZS_CMD_STOP && st_stopping === 1'b1) stop_stopping++;
       if (done && s_apb_pwrite === 1'b0 && s_apb_paddr == `IZS_REG_FRAME_LO && ing_frame !== frame_prev)
         frame_lo_at_start++;
+      if (done && s_apb_pwrite === 1'b1 && shadow && !ok && cfg_activate === 1'b1) begin
+        shadow_write_at_activation++;
+        if (trace) $display("[%0d] shadow write to %h refused on the activation edge", edge_count, s_apb_paddr);
+      end
       if (cfg_activate === 1'b1) commit_pending = 1'b0;
       else if (cmd && ok && s_apb_pwdata == `IZS_CMD_COMMIT && cfg_running === 1'b1) commit_pending = 1'b1;
     end
@@ -164,7 +177,9 @@ endmodule
 
 bind izs_top izs_tb_watch_clock u_tb_watch_clock (.clk(clk));
 
-bind izs_regs izs_tb_watch_regs u_tb_watch_regs (
+bind izs_regs izs_tb_watch_regs #(
+    .MAX_BEAMS(MAX_BEAMS)
+) u_tb_watch_regs (
     .clk(clk),
     .rst_n(rst_n),
     .s_apb_psel(s_apb_psel),

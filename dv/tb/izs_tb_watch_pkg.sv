@@ -19,6 +19,7 @@ package izs_tb_watch_pkg;
   int frame_lo_at_start = 0;
   int run_stopping = 0;
   int stop_stopping = 0;
+  int shadow_write_at_activation = 0;
 
   // ENGINE SIDE
   longint open_at[$];
