@@ -210,14 +210,32 @@ module izs_invariants #(
   end
 
   // INVARIANTS
+  // Each failure is also counted for the testbench, so that its closing line agrees with the
+  // exit status.
   a_dead_rows_zero :
-  assert property (@(posedge clk) !dead_row_bad);
+  assert property (@(posedge clk) !dead_row_bad)
+  else begin
+    izs_tb_pkg::assert_failures++;
+    $error("invariant failed: dead rows zero");
+  end
   a_trial0_is_row_sum :
-  assert property (@(posedge clk) !trial0_bad);
+  assert property (@(posedge clk) !trial0_bad)
+  else begin
+    izs_tb_pkg::assert_failures++;
+    $error("invariant failed: trial 0 is the row sum");
+  end
   a_one_block_per_spectrum :
-  assert property (@(posedge clk) !order_bad);
+  assert property (@(posedge clk) !order_bad)
+  else begin
+    izs_tb_pkg::assert_failures++;
+    $error("invariant failed: one block per spectrum");
+  end
   a_read_after_last_b :
-  assert property (@(posedge clk) !read_bad);
+  assert property (@(posedge clk) !read_bad)
+  else begin
+    izs_tb_pkg::assert_failures++;
+    $error("invariant failed: read after the last write response");
+  end
 
   final
     $display("invariants: trial 0 checked on %0d tree1 beats, %0d buffer reads checked",

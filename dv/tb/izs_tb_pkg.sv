@@ -35,6 +35,7 @@ package izs_tb_pkg;
   izs_tb_wb_event wb_events[$];
   int probe_bound = 0;
   int drop_events = 0;  // drop events of ingest, from its own probe
+  int assert_failures = 0;  // failed bound and testbench assertions
 
   // GAUSSIAN NOISE
   function automatic real gauss();

@@ -83,18 +83,26 @@ module tb_top;
   assert property (@(posedge clk) rif.rst_n === 1'b0 |->
                    sif.tready === 1'b0 && pif.pready === 1'b0 && aif.awvalid === 1'b0 &&
                    aif.wvalid === 1'b0 && aif.arvalid === 1'b0 && cif.tvalid === 1'b0)
-  else
+  else begin
+    assert_failures++;
     $error("in reset at %0t: TREADY %b PREADY %b AWVALID %b WVALID %b ARVALID %b TVALID %b", $time,
            $sampled(sif.tready), $sampled(pif.pready), $sampled(aif.awvalid),
            $sampled(aif.wvalid), $sampled(aif.arvalid), $sampled(cif.tvalid));
+  end
   a_ready_outside_reset :
   assert property (@(posedge clk) rif.rst_n === 1'b1 |-> sif.tready === 1'b1)
-  else $error("spectrum TREADY low outside reset");
+  else begin
+    assert_failures++;
+    $error("spectrum TREADY low outside reset");
+  end
   a_known_after_reset :
   assert property (@(posedge clk) rif.rst_n === 1'b1 |->
                    !$isunknown({sif.tready, pif.pready, aif.awvalid, aif.wvalid, aif.arvalid,
                                 aif.bready, aif.rready, cif.tvalid}))
-  else $error("control output unknown after reset");
+  else begin
+    assert_failures++;
+    $error("control output unknown after reset");
+  end
 
   initial begin
     izs_tb_env env;
@@ -104,8 +112,10 @@ module tb_top;
     env = new(rif, sif, pif, cif, aif, MaxBeams);
     env.seed = seed;
     env.run();
-    if (env.errors == 0) $display("TEST PASSED");
-    else $error("test %s failed with %0d errors", env.test, env.errors);
+    if (env.errors == 0 && assert_failures == 0) $display("TEST PASSED");
+    else
+      $error("TEST FAILED: %s with %0d errors and %0d assertion failures", env.test, env.errors,
+             assert_failures);
     $finish;
   end
 endmodule
