@@ -178,9 +178,6 @@ This tree is not a release: `make pnr` does not pass, and `make perf` and the RT
 - `top_kill_half` passes in the simulator but fails under Verilator in `make coverage`,
   because its run did not reach a buffer write while reads of it were outstanding, which the
   test requires.
-- The cover point `c_meet_shadow_write_at_activation` was met before the last RTL changes and
-  is unmet in the last coverage run (`dv/coverage/known_unmet.txt`). Its cause has not been
-  found.
 - `.ci/run` takes 60 minutes against the aim of about half an hour. Coverage decides its
   length, because every top-level test also runs under Verilator with coverage (1 to 16
   minutes each), and its builds take about 13 minutes. See `dv/coverage/README.rst`.
