@@ -181,9 +181,6 @@ This tree is not a release: `make pnr` does not pass, and `make perf` and the RT
 - `.ci/run` takes 60 minutes against the aim of about half an hour. Coverage decides its
   length, because every top-level test also runs under Verilator with coverage (1 to 16
   minutes each), and its builds take about 13 minutes. See `dv/coverage/README.rst`.
-- When only a bound assertion fails, the top-level testbench still prints `TEST PASSED`. The
-  make target fails on the simulator's exit status, so no result is wrong, but the log line
-  misleads.
 - The back end spends 1,181.5 cycles per round of 1,024 samples, because carry loads and
   stores do not overlap the run.
 - Samples of the old configuration in the block where a row-content change lands are not
