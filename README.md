@@ -175,9 +175,6 @@ This tree is not a release: `make pnr` does not pass, and `make perf` and the RT
   (fill data mismatch at tile 0, position 65), after the kill changes of the fetcher. A beat
   of a killed or live tile may be placed or zeroed wrongly in a sequence that only the
   Verilator run drew, so this is a possible data corruption, not yet analysed.
-- `top_kill_half` passes in the simulator but fails under Verilator in `make coverage`,
-  because its run did not reach a buffer write while reads of it were outstanding, which the
-  test requires.
 - `.ci/run` takes 60 minutes against the aim of about half an hour. Coverage decides its
   length, because every top-level test also runs under Verilator with coverage (1 to 16
   minutes each), and its builds take about 13 minutes. See `dv/coverage/README.rst`.
