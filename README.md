@@ -101,7 +101,7 @@ timing changes) and were not run again on this tree.
 | back-end cycles per round of 1,024 samples | `make test` (`back_rate`) | none | 1,181.5 |
 | proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 676 s inside `.ci/run` |
 | mutants | `make mutants` | 30, at most 2 waived | 30 drawn, 28 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 173 s inside `.ci/run` |
-| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.7% of lines and 99.2% of branches (97.4% and 96.3% before the exclusions in `dv/coverage/exclusions.txt`); 82 of the test plan's 83 cover points met, 1 listed as unmet; the step failed inside `.ci/run` on `rdma_kill_random` and `top_kill_half` under Verilator and that unmet point, which are now listed as known issues, and the report passes on the same data with the lists |
+| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.7% of lines and 99.2% of branches (97.4% and 96.3% before the exclusions in `dv/coverage/exclusions.txt`); 82 of the test plan's 83 cover points met, 1 listed as unmet; the step failed inside `.ci/run` on `rdma_kill_random` and `top_kill_half` under Verilator and that unmet point, and the report passes on the same data with them listed; since then `top_kill_half` has passed under the coverage rules and `top_meet_stop` has met that point (`make cov-run-top_kill_half cov-run-top_meet_stop`, one run each), so only `rdma_kill_random` stays listed |
 | CI run time | `.ci/run` | about half an hour | 60 minutes on a clean clone with an empty HOME (8 cores): lint 26 s, test 779 s, elab 3 s, mutants 173 s and formal 676 s beside coverage 3,591 s |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | 993,825 cells, 240,324 registers, 1,364 macros, 2.90 mm^2; setup met with 62 ps to spare on the layout estimate; no RAM over 4,096 bits in flops |
 | layout unit by unit | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | `izs_tree2` (64 beams, earlier RTL) routed with 0 DRC, slack +104.7/+39.0 ps at WC and +796.8/+10.3 ps at BC, proved equal; `izs_scrunch` best run misses one slew limit; `izs_ingest` (8 beams) routed clean but its equivalence check gave no answer; six blocks of an earlier RTL routed clean; `izs_tree1`, `izs_detrend`, `izs_boxcar` and `izs_cand` not laid out; see `doc/physical.rst` |
