@@ -135,8 +135,11 @@ Top-level directed tests
        frame across a frame start and returns the old count, then the new
        one, with ``FRAME_HI`` zero. A mask change activates at frame 1,024,
        which puts a configuration start at position 512 of pass-1 block 0,
-       so the job of pass-1 block 1 starts in its previous block. STOP is
-       written with a second COMMIT pending, RUN, STOP and COMMIT follow
+       so the job of pass-1 block 1 starts in its previous block. A
+       threshold change activates at frame 2,048, and a ``SNR_THR`` write
+       completes on its activation edge, timed by the activation at frame
+       1,024. It must end in PSLVERR and change nothing. STOP is
+       written with a third COMMIT pending, RUN, STOP and COMMIT follow
        while STOPPING, and the COMMIT activates at the end of the drain.
        Records are bit-exact.
    * - COMMIT on a boundary edge (``top_commit_edge``)
@@ -210,10 +213,11 @@ counters and ``IRQ_STATUS`` at the end.
    * - ``top_kill_half``
      - Block 0's jobs finish, then the output is held from frame 1,524 until
        40 frames before block 4, so block 1's jobs are still running when
-       block 4 opens. The read latency is 4,000 cycles around that frame.
-       The job holding slot 0 is killed with reads outstanding, and the
-       writer writes that buffer before they return (counted at the memory
-       port, at least once). No record, no later job and no level-1 word may
+       block 4 opens. From the release on, the memory holds every read of a
+       slot-0 buffer until the writer's first burst to that buffer, so the
+       job holding slot 0 is killed with reads outstanding and the writer
+       writes that buffer before they return, whichever beam's job runs
+       (counted at the memory port, at least once). No record, no later job and no level-1 word may
        differ from the model, which searches nothing of the shed jobs and
        starts the next job of each beam cold.
 
