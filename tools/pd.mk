@@ -45,10 +45,12 @@ PD_CELL_MODELS = $(wildcard $(PD_PLATFORM)/verilog/stdcell/*RVT*.v) $(PD_PLATFOR
 # SOURCES
 # The shipped list less the macro models, plus the files of a unit that the list lacks so far.
 PD_RTL = $(filter-out rtl/macros/%,$(shell grep -v '^+' $(RTL_F)))
-pd_top = $(if $(filter top top_test,$(1)),$(TOP),izs_$(1))
-pd_beams = $(or $(PD_BEAMS_$(1)),$(PD_BEAMS))
-pd_params = $(if $(filter top top_test $(PD_BEAM_UNITS),$(1)),MAX_BEAMS=$(call pd_beams,$(1)))
-pd_sources = $(PD_RTL) $(filter-out $(PD_RTL),$(wildcard rtl/izs_$(1).v rtl/izs_$(1)_*.v) $(PD_EXTRA_$(1)))
+pd_unit = $(patsubst top_test_%,%,$(1))
+pd_top = $(if $(filter top,$(1)),$(TOP),izs_$(call pd_unit,$(1)))
+pd_beams = $(or $(PD_BEAMS_$(1)),$(if $(filter top_test_%,$(1)),$(PD_BEAMS_top_test)),$(PD_BEAMS))
+pd_params = $(if $(filter top top_test_% $(PD_BEAM_UNITS),$(1)),MAX_BEAMS=$(call pd_beams,$(1)))
+pd_sources = $(PD_RTL) $(filter-out $(PD_RTL),$(wildcard rtl/izs_$(call pd_unit,$(1)).v rtl/izs_$(call pd_unit,$(1))_*.v) \
+  $(PD_EXTRA_$(call pd_unit,$(1))))
 PD_EXTRA_ingest = rtl/izs_zdm_recip.v
 
 # pd_synthesize: $(1) block. Netlist, reference, stages and reports go to $(PD_BUILD)/synth/$(1).
@@ -110,14 +112,25 @@ pd-layout-%: pd-synth-%
 	    echo "FAIL layout $*"; exit 1; fi
 
 # EQUIVALENCE
-# eqcheck refuses inputs in its working folder, so they are copied one folder below it.
+# eqcheck refuses inputs in its working folder, so they are copied one folder below it. A block
+# gets PD_EQ_WALL seconds, or PD_EQ_WALL_<block>. PD_EQ_RESET_<block> names the reset to the
+# checker, which then compares the two designs from one cycle of reset on. izs_ingest has both,
+# because it gave no answer in 1,200 s with neither.
+PD_EQ_WALL ?= 1200
+PD_EQ_WALL_ingest ?= 3600
+PD_EQ_RESET_ingest ?= rst_n
+PD_EQ_THREADS ?= 2
+pd_eq_wall = $(or $(PD_EQ_WALL_$(1)),$(PD_EQ_WALL))
+
 pd-eq-%:
 	@rm -rf $(PD_BUILD)/eq/$* && mkdir -p $(PD_BUILD)/eq/$*/in
 	@cp $(PD_BUILD)/synth/$*/ref.v $(PD_BUILD)/synth/$*/ref.v.boxes $(PD_BUILD)/eq/$*/in/
 	@cp $(PD_BUILD)/pnr/$*/results/asap7/$*/base/6_final.v $(PD_BUILD)/eq/$*/in/routed.v
 	@cp -r $(PD_BUILD)/synth/$*/stages $(PD_BUILD)/eq/$*/in/stages
 	@sed -e 's|@TOP@|$(call pd_top,$*)|g' -e 's|@LIBS@|$(foreach lib,$(PD_CELL_LIBS) $(PD_MACRO_LIBS),"$(lib)",)|' \
-	  -e 's|,\]|]|' tools/eqcheck_job.yaml > $(PD_BUILD)/eq/$*/job.yaml
+	  -e 's|,\]|]|' -e 's|@WALL@|$(call pd_eq_wall,$*)|' -e 's|@THREADS@|$(PD_EQ_THREADS)|' \
+	  tools/eqcheck_job.yaml > $(PD_BUILD)/eq/$*/job.yaml
+	@$(if $(PD_EQ_RESET_$*),printf 'reset: {$(PD_EQ_RESET_$*): 0}\nreset_cycles: 1\n' >> $(PD_BUILD)/eq/$*/job.yaml,true)
 	@echo "equivalence $* (log $(PD_BUILD)/eq/$*/eqcheck.log)"
 	@cd $(PD_BUILD)/eq/$* && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
 	  echo $$? > exit_code; echo "eqcheck $* exit $$(cat exit_code)"
@@ -186,35 +199,36 @@ pnr: pd-check-tools
 	  rc=$$?; cat $(PD_BUILD)/pnr_summary.txt; exit $$rc
 
 # TOP-LEVEL TEST ON A NETLIST
-# izs_top is synthesized at the testbench's size with its units kept whole, so that the
-# testbench's level-2 monitor binds to the nets between tree2 and detrend and between the writer
-# and the scheduler. The netlist renames those nets, so the shim takes each as the port of the
-# same name on a unit (NAME=INSTANCE). The invariant checker binds to nets inside the units and
-# is left out.
+# izs_top holds no logic of its own, only the nets between its eleven units. Each unit is
+# synthesized alone at the testbench's size (block top_test_UNIT), and the netlists take the
+# place of the units' RTL under the RTL of izs_top. The nets between the units keep their names,
+# so the testbench's level-2 monitor and event watch bind as they do in the RTL test. One
+# synthesis of the whole top with the units kept took over 4 GB and was stopped for memory on
+# the shared machine, where a unit alone takes far less. The shim of a unit has the RTL's name
+# and parameter, so the watches bound to izs_regs and izs_ingest bind to its ports. The
+# invariant checker binds to nets inside the units and is left out.
 PD_BEAMS_top_test ?= 8
-PD_KEEP_top_test ?= izs_regs izs_ingest izs_scrunch izs_tree1 izs_wdma izs_sched izs_rdma izs_tree2 \
-                    izs_detrend izs_boxcar izs_cand
+PD_TOP_UNITS ?= regs ingest scrunch tree1 wdma sched rdma tree2 detrend boxcar cand
 PD_TOP_TEST_NAME ?= top_pass0
 PD_TOP_TEST_PLUSARGS ?= +TEST=pass0 +BEAMS=1
-PD_TOP_PROBE_NETS = $(addsuffix =u_tree2,l2_valid l2_ready l2_tag l2_tile l2_round l2_pos l2_first \
-                      l2_last l2_data l2_rd_err l2_last_tile) \
-                    $(addsuffix =u_wdma,wb_valid wb_ready wb_kind wb_beam wb_pass wb_blk wb_live_count \
-                      wb_any_live)
 PD_TOP_DIR = $(PD_BUILD)/sim/top_test
 PD_TOP_TB_FILES = $(filter-out dv/tb/izs_invariants.sv,$(filter dv/%,$(shell cat $(TB_F))))
 
-pd-top-test-synth: pd-synth-top_test
+pd-top-test-synth: $(addprefix pd-synth-top_test_,$(PD_TOP_UNITS))
 
 pd-top-test:
 	@rm -f $(PD_TOP_DIR)/top_test.result && mkdir -p $(PD_TOP_DIR)
-	@sed -e 's/^module $(TOP)(/module $(TOP)_gates(/' $(PD_BUILD)/synth/top_test/netlist.v \
-	  > $(PD_TOP_DIR)/gates.v
-	@python3 tools/pnr_gate_tb.py shim $(PD_BUILD)/synth/top_test/netlist.v $(TOP) \
-	  $(call pd_params,top_test) $(addprefix --observe=,$(PD_TOP_PROBE_NETS)) > $(PD_TOP_DIR)/shim.v
+	@for unit in $(PD_TOP_UNITS); do \
+	  netlist=$(PD_BUILD)/synth/top_test_$$unit/netlist.v; \
+	  sed -e "s/^module izs_$$unit(/module izs_$${unit}_gates(/" $$netlist > $(PD_TOP_DIR)/$${unit}_gates.v && \
+	  python3 tools/pnr_gate_tb.py shim $$netlist izs_$$unit MAX_BEAMS=$(PD_BEAMS_top_test) \
+	    > $(PD_TOP_DIR)/$${unit}_shim.v || exit 1; \
+	done
 	@echo "netlist test $(PD_TOP_TEST_NAME) (log $(PD_TOP_DIR)/top_test.log)"
 	@start=$$(date +%s); $(POPPY) sim -nospecify +incdir+rtl +incdir+dv/tb \
-	  +define+IZS_TB_MAX_BEAMS=$(call pd_beams,top_test) --top tb_top --seed $(SEED) +SEED=$(SEED) \
-	  $(call sim_random_state,$(TOP)) $(PD_TOP_TEST_PLUSARGS) $(PD_TOP_DIR)/shim.v $(PD_TOP_DIR)/gates.v \
+	  +define+IZS_TB_MAX_BEAMS=$(PD_BEAMS_top_test) --top tb_top --seed $(SEED) +SEED=$(SEED) \
+	  $(call sim_random_state,$(TOP)) $(PD_TOP_TEST_PLUSARGS) rtl/$(TOP).v \
+	  $(foreach unit,$(PD_TOP_UNITS),$(PD_TOP_DIR)/$(unit)_shim.v $(PD_TOP_DIR)/$(unit)_gates.v) \
 	  $(PD_CELL_MODELS) $(wildcard rtl/macros/*.v) $(PD_TOP_TB_FILES) > $(PD_TOP_DIR)/top_test.log 2>&1; \
 	  rc=$$?; seconds=$$(( $$(date +%s) - start )); \
 	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(PD_TOP_DIR)/top_test.log; then \

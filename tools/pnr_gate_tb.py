@@ -24,35 +24,6 @@ def ports(netlist, top):
     return found
 
 
-def module_body(text, name):
-    body = re.search(rf"^module {re.escape(name)}\s*\(.*?\);(.*?)^endmodule", text, re.S | re.M)
-    return body.group(1) if body else None
-
-
-def observed_ports(netlist, top, observe):
-    """Width and path of each port NAME of a kept instance, given as NAME=INSTANCE.
-
-    The nets between kept modules are renamed in the netlist, but the modules keep the ports of
-    the text, so a net is reached as a port of an instance that it connects."""
-    text = open(netlist).read()
-    body = top_body(netlist, top)
-    found = []
-    for word in observe:
-        name, instance = word.split("=", 1)
-        match = re.search(rf"^\s*(\S+)\s+{re.escape(instance)}\s*\(", body, re.M)
-        if not match:
-            sys.exit(f"instance {instance} not found in {top} of {netlist}")
-        module = module_body(text, match.group(1).lstrip("\\"))
-        if module is None:
-            sys.exit(f"module {match.group(1)} of {instance} not found in {netlist}")
-        port = re.search(rf"^\s*(?:input|output|inout)\s+(\[(\d+):(\d+)\]\s+)?{re.escape(name)}\s*;", module, re.M)
-        if not port:
-            sys.exit(f"port {name} not found on {instance} ({match.group(1)}) in {netlist}")
-        width = abs(int(port.group(2)) - int(port.group(3))) + 1 if port.group(1) else 1
-        found.append((name, width, f"gates.{instance}.{name}"))
-    return found
-
-
 def reset_bench(netlist, top, payload_names):
     port_list = ports(netlist, top)
     names = [name for _, _, name in port_list]
@@ -114,7 +85,7 @@ def reset_bench(netlist, top, payload_names):
     print("\n".join(lines))
 
 
-def shim(netlist, top, params, observe):
+def shim(netlist, top, params):
     port_list = ports(netlist, top)
     values = [param.split("=", 1) for param in params]
     if values:
@@ -138,13 +109,7 @@ def shim(netlist, top, params, observe):
 
     lines += [f"  {top}_gates gates ("]
     lines.append(",\n".join(f"      .{name}({name})" for _, _, name in port_list))
-    lines += ["  );", ""]
-
-    # Inner nets under the names of the RTL, for monitors bound to this module.
-    for name, width, path in observed_ports(netlist, top, observe):
-        vector = f"[{width - 1}:0] " if width > 1 else ""
-        lines.append(f"  wire {vector}{name} = {path};")
-    lines += ["", "endmodule"]
+    lines += ["  );", "", "endmodule"]
     print("\n".join(lines))
 
 
@@ -152,10 +117,7 @@ if __name__ == "__main__":
     if len(sys.argv) >= 4 and sys.argv[1] == "reset":
         reset_bench(sys.argv[2], sys.argv[3], set(sys.argv[4:]))
     elif len(sys.argv) >= 4 and sys.argv[1] == "shim":
-        words = sys.argv[4:]
-        observe = [word.split("=", 1)[1] for word in words if word.startswith("--observe=")]
-        params = [word for word in words if not word.startswith("--observe=")]
-        shim(sys.argv[2], sys.argv[3], params, observe)
+        shim(sys.argv[2], sys.argv[3], sys.argv[4:])
     else:
         sys.exit("usage: pnr_gate_tb.py reset NETLIST TOP [NAME..] | "
-                 "shim NETLIST TOP [NAME=VALUE..] [--observe=PORT=INSTANCE..]")
+                 "shim NETLIST TOP [NAME=VALUE..]")
