@@ -68,9 +68,9 @@ Block       Beams     Cells, 64      Cells, 8      Reason
 =========== ========= ============== ============= ==================================================
 izs_skid    -         316            -             no parameter
 izs_fifo    -         647            -             no parameter
-izs_regs    64        11,018         -             under 40,000 at 64
-izs_rdma    64        16,683         -             under 40,000 at 64
-izs_sched   8         -              23,214        size of its unit testbench, which runs on the netlist
+izs_regs    64        9,959          -             under 40,000 at 64
+izs_rdma    64        18,442         -             under 40,000 at 64
+izs_sched   8         -              25,144        size of its unit testbench, which runs on the netlist
 izs_wdma    8         -              23,943        packing buffers grow with beams
 izs_ingest  8         46,857         36,096        past 40,000 at 64
 izs_scrunch 64        21,150         18,913        under 40,000 at 64
@@ -81,8 +81,8 @@ izs_boxcar  64        177,949        177,949       does not depend on beams
 izs_cand    8         204,595        191,931       past 40,000 at 64, smaller at 8
 =========== ========= ============== ============= ==================================================
 
-The counts of ``izs_skid``, ``izs_fifo``, ``izs_regs``, ``izs_rdma``, ``izs_sched`` and
-``izs_wdma`` are those of their last layout run, below. ``izs_tree1`` at 64 beams was not
+The counts of ``izs_skid``, ``izs_fifo``, ``izs_regs``, ``izs_rdma`` and ``izs_sched`` are
+those of their last layout run on commit ``d241bcf``, below. ``izs_tree1`` at 64 beams was not
 synthesized, because its delay lines would take several hundred macros. At 1 beam, below the
 range of the specification, it still has 134,982 cells, so a smaller size would not help.
 
@@ -90,14 +90,21 @@ The top-level test on a netlist
 -------------------------------
 
 ``top_pass0`` is the shortest top-level test that takes spectra through the whole chain to
-candidates. It runs on ``izs_top`` synthesized at 8 beams, the size its testbench is built for
-and the least size of the specification, with the macro models of ``rtl/macros`` and the
-cell models of the platform. The eleven units are kept whole in this synthesis, so that the
-testbench's level-2 monitor can bind to the nets between ``izs_tree2`` and ``izs_detrend`` and
-between ``izs_wdma`` and ``izs_sched``, which a flattened netlist renames. A wrapper with the
-name and parameter of ``izs_top`` takes those nets from the netlist. The invariant checker is
-left out, because it binds to nets inside the units. As in the RTL test, the registers start
-from values drawn from the seed.
+candidates, and its expected candidates come from the reference model as in the RTL test. It
+runs at 8 beams, the size its testbench is built for and the least size of the specification,
+with the macro models of ``rtl/macros`` and the cell models of the platform.
+
+``izs_top`` holds no logic, only the nets between its eleven units. Each unit is therefore
+synthesized alone at 8 beams, and the eleven netlists take the place of the units' RTL under
+the RTL of ``izs_top``. The nets between the units keep their names, so the testbench's
+level-2 monitor and its event watches bind to them as in the RTL test. A wrapper with the name
+and parameter of each unit holds its netlist, so the watches bound to ``izs_regs`` and
+``izs_ingest`` bind to its ports. The invariant checker binds to nets inside the units and is
+left out. As in the RTL test, the registers start from values drawn from the seed.
+
+We first synthesized ``izs_top`` whole with the units kept as modules (818,558 cells). That run
+needs over 4 GB, and on the shared machine the out-of-memory handler stopped each of four runs,
+the last two at 4.2 GB after 18 and 32 minutes. A unit alone needs at most 1.2 GB.
 
 Results
 -------
@@ -158,18 +165,23 @@ Layout, unit by unit
 ~~~~~~~~~~~~~~~~~~~~
 
 The table holds the last run of each block, from the one ``syn/config.mk`` and
-``syn/izs_top.sdc``. Two sets of runs stand in it:
+``syn/izs_top.sdc``. Three sets of runs stand in it:
 
-- ``izs_skid``, ``izs_fifo``, ``izs_sched``, ``izs_regs``, ``izs_rdma`` and ``izs_wdma`` were
-  laid out by ``make pnr PD_JOBS=7 PD_THREADS=2`` on the RTL of commit ``659f16a``, before the
-  slew margin was set, and were not run again. ``izs_sched`` has changed since (the shed of a
-  job whose overlap buffer was reopened), so its row is older than its RTL.
-- ``izs_scrunch``, ``izs_ingest`` and ``izs_tree2`` were laid out on the RTL of commit
-  ``66b450f`` through the steps of ``make pnr`` (``make pd-block-BLOCK pd-reset-BLOCK``), one to
-  three at a time on one or two threads each. Other jobs loaded the machine to some 40 on 8
-  cores and at times left less than 1 GB of memory free. The 10% slew margin was set after the
-  first run of ``izs_scrunch`` and after ``izs_tree2`` had passed global routing, so only the
-  ``izs_ingest`` run and the second ``izs_scrunch`` run had it.
+- ``izs_skid``, ``izs_fifo``, ``izs_regs``, ``izs_rdma``, ``izs_sched`` and ``izs_ingest`` were
+  laid out on the RTL of commit ``d241bcf`` through the steps of ``make pnr``
+  (``make pd-block-BLOCK pd-reset-BLOCK``), the small blocks one at a time on one thread and
+  ``izs_ingest`` beside them on two. ``izs_tree2`` was started on two threads at the same time
+  (below).
+- ``izs_scrunch`` and ``izs_tree2`` were laid out on the RTL of commit ``66b450f`` in the same
+  way. The 10% slew margin was set after the first run of ``izs_scrunch`` and after ``izs_tree2``
+  had passed global routing. ``izs_scrunch`` was not run again, and the run of ``izs_tree2`` on
+  commit ``d241bcf`` was stopped by its time limit (below).
+- ``izs_wdma`` was laid out by ``make pnr PD_JOBS=7 PD_THREADS=2`` on the RTL of commit
+  ``659f16a``, before the slew margin was set. Its run on commit ``d241bcf`` was still in
+  detailed routing when these notes were written.
+
+Other jobs loaded the machine to some 25 to 45 on 8 cores during these runs and at times left
+less than 1 GB of memory free.
 
 Slack is in ps at the WC and BC corners after extraction. Cells and area count no fillers or
 taps, and include the macros (1 in ``izs_sched``, 8 in ``izs_regs``, 1 in ``izs_rdma``, 41 in
@@ -182,13 +194,13 @@ Block       Beams Cells    Area um^2   WC setup WC hold BC setup BC hold DRC Unr
 =========== ===== ======== =========== ======== ======= ======== ======= === ======== =========== =====
 izs_skid    -          316        40.3   1116.4    26.3   1272.1    24.4   0        0 proved      pass
 izs_fifo    -          647        83.6    969.3    25.5   1199.7    23.2   0        0 proved      pass
-izs_sched   8       23,214     4,641.4    251.1    59.2    678.4    10.4   0        0 proved      pass
-izs_regs    64      11,018     8,640.2    261.7    74.1    582.2    25.7   0        0 proved      pass
-izs_rdma    64      16,683     5,008.5    668.9    56.7    737.9    11.0   0        0 proved      pass
+izs_sched   8       25,144     4,912.6    249.2    59.6    695.7     9.0   0        0 proved      pass
+izs_regs    64       9,959     8,545.7    493.7    27.9    656.1    22.2   0        0 proved      pass
+izs_rdma    64      18,442     5,112.0    565.2    58.8    729.5    12.5   0        0 proved      pass
 izs_wdma    8       54,111   119,656.8     37.9    53.5    466.9     8.3   0        0 proved      pass
 izs_scrunch 64      43,528   129,893.7    212.0    15.7    841.1     4.1   0        0 proved      pass
 izs_scrunch 64      43,770   130,016.1    162.3    22.0    856.0    -9.0   0        0 proved      pass
-izs_ingest  8       42,382     9,207.6    167.5    38.5    630.3     9.1   0        0 no answer   pass
+izs_ingest  8       45,678     9,566.8    269.8    37.0    617.3     9.4   0        0 no answer   pass
 izs_tree2   64     162,504   199,190.9    104.7    39.0    796.8    10.3   0        0 proved      pass
 izs_tree1   8            -           -        -       -        -       -   -        - not run     -
 izs_detrend 64           -           -        -       -        -       -   -        - not run     -
@@ -205,11 +217,17 @@ second run, with the 10% slew margin now in ``syn/config.mk``, has no slew viola
 hold at BC by 9.0 ps. Its routed netlist was also proved equal and its netlist left reset
 with every control output known. Neither run meets every check, and the first is the better one.
 
-``izs_ingest`` took 531 s of layout and met every layout check, with positive slack at both
-corners and no slew or load violation. The equivalence check of its routed netlist did not
-decide: it used up its 1,200 s budget without pairing the registers of the two designs, and
-ended with no answer (exit 2), which counts as a failure. It has not been run again with a
-larger budget or with the reset named to the checker.
+``izs_ingest`` took 581 s of layout and met every layout check, with positive slack at both
+corners and no slew or load violation. The equivalence check of its routed netlist still does
+not decide. On commit ``66b450f`` it used up a budget of 1,200 s without pairing the registers
+of the two designs. On commit ``d241bcf`` ``make pd-eq-ingest`` gave it 3,600 s and named the
+reset, held low for one cycle, and it again ended with no answer (exit 2) after 3,600 s at a
+peak of 1.3 GB. The checker found no partner for 79 registers of the reference, most of which
+synthesis had merged, held constant or left without a path to a port. By the checker's list,
+the reset sets 445 registers of the synthesized netlist and leaves 9,243 unset. The checker
+suggests letting unset registers be chosen after the reset or taking unknown bits of the
+reference as don't-care. Each of these lets something off, so neither was tried, and the check
+counts as a failure.
 
 ``izs_tree2`` (82,790 cells and 512 macros after synthesis) now places and routes with the
 2 um halo, and meets every check. Global placement took 16 minutes. Global routing left 5,762
@@ -222,7 +240,19 @@ three (at 3.3, 2.0 and 1.5 GB, while other jobs held the rest of the 24 GB), and
 finished with the rest of the flow in 29 minutes, at a peak above 4 GB. The figures are the same as those of the
 earlier run at these settings below, because the RTL of ``izs_tree2`` had not changed between
 them and the flow gives the same result for the same inputs. Both runs predate the sub-bank
-select change of the tree2 buffers, which has not been laid out.
+select change of the tree2 buffers, and their row stays in the table until a run on the present
+RTL finishes.
+
+On commit ``d241bcf``, with the sub-bank select change, ``izs_tree2`` synthesized to 83,074 cells
+(22,032 registers, 512 macros) with a layout estimate of +307 ps. Its layout by
+``make pd-block-tree2 PD_THREADS=2`` was stopped by the 5,400 s limit after 11 minutes of detailed
+routing, so it fails. The stages before took 19 minutes of global placement (final overflow
+0.099), 25 minutes of clock tree and repair, in which hold repair added 8,421 buffers, and 23
+minutes of global routing. Detailed routing had reached a peak of 3.5 GB. The earlier runs
+reached detailed routing after 45 minutes, so this run lost most of its time to the load of
+the machine, but we have not shown that it would finish in 5,400 s on a quiet one. Its
+equivalence check did not run. Its synthesized netlist passed the reset check
+(``make pd-reset-tree2``).
 
 ``izs_tree1``, ``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` were synthesized (cell counts
 above) but not laid out. Each is past 100,000 cells, and on the shared machine ``izs_tree2``
@@ -230,20 +260,20 @@ took 45 minutes to reach detailed routing, so none of them could be taken throug
 time there was. ``izs_boxcar`` missed the synthesis estimate by 79 ps at 64 beams on commit
 ``66b450f`` and meets it by 49 ps after the timing changes.
 
-Every run of the first set had no slew or load violation, and the unit test ``sched_flow``
-passed on the synthesized netlist of ``izs_sched``.
+Every run on commit ``d241bcf`` that finished had no slew or load violation. The unit test
+``sched_flow`` passed on the synthesized netlist of ``izs_sched`` (``make pd-netlist-test``,
+11 s).
 
-The top-level test ``top_pass0`` has not yet run to its end on a netlist. Synthesis of
-``izs_top`` at 8 beams with its units kept whole gives 818,558 cells, 221,494 of them
-registers, in 12 modules, and takes 3.3 GB and some 8 minutes of CPU. A first synthesis run was
-stopped by the machine's out-of-memory handler at 5.1 GB, and the second wrote the netlist but
-was stopped before its reports. The wrapper generated from that netlist carries all nineteen
-nets of the level-2 monitor with the widths of the RTL. The simulator then started
-``make pd-top-test`` and was stopped by the out-of-memory handler while it built the netlist,
-66 s in and at 2.2 GB, while other jobs held the rest of the 24 GB. The wrapper was also run on
-``izs_regs`` synthesized with ``izs_regs_tables`` kept, where the simulator resolved the nets
-as ports of the kept instance. The RTL form of ``top_pass0`` takes 94 s on this machine, and
-the time of the netlist form is not known yet.
+The top-level test ``top_pass0`` has not run to its end on a netlist. ``make pd-top-test-synth``
+synthesized the eleven units at 8 beams one after another in 24 minutes, at a peak of 1.2 GB,
+to 830,407 cells in all (``izs_cand`` 195,783, ``izs_boxcar`` 182,883 and ``izs_tree1`` 142,042
+the largest). The simulator built the whole netlist with the testbench and ran at a steady
+4.3 GB. The out-of-memory handler stopped the first run of ``make pd-top-test`` after 788 s, in
+which it had 3 minutes of CPU, while other jobs held the rest of the 24 GB. The test prints
+nothing before its end, so how far it came is not known. A second run with the same command
+and files grew to 8.3 GB after some 20 minutes and was stopped by the handler after 30 minutes,
+in which it had 14 minutes of CPU. The RTL form of ``top_pass0`` takes 94 s on this machine, and
+the time of the netlist form is still not known.
 
 Earlier settings of ``izs_tree2`` and ``izs_wdma`` were dropped on what the router showed:
 
@@ -271,20 +301,24 @@ Halo 10 um, utilization 30%, 0.5       -23.6    40.3    781.5     2.0  163,938
 Unmet items
 -----------
 
-- ``make pnr`` fails, on the items below. ``izs_tree2`` now meets every check, but its
-  detailed routing was run from the saved global route after the first run hit its time limit,
-  so it has not passed within one run of ``make pnr``.
+- ``make pnr`` fails, on the items below.
+- ``izs_tree2`` has not been laid out on the present RTL. The run on commit ``d241bcf`` was
+  stopped by its 5,400 s limit in detailed routing on the loaded machine. The row in the table
+  meets every check but is of commit ``66b450f``, before the sub-bank select change, and its
+  detailed routing was run from a saved global route, not within one run of ``make pnr``.
 - ``izs_scrunch`` misses after two runs. The first has one slew violation at WC (324.9 ps
   against 320 ps), the second, with the slew margin, misses hold at BC by 9.0 ps.
 - ``izs_tree1``, ``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` have not been laid out. Each
   stays past 100,000 cells at any ``MAX_BEAMS`` the specification allows, so each must be laid
   out whole. ``izs_boxcar`` alone met the synthesis estimate by 49 ps after the timing changes.
-- The equivalence check of ``izs_ingest`` ended with no answer after its 1,200 s budget.
-- The top-level test ``top_pass0`` has not run on a netlist of ``izs_top``. Its netlist was
-  synthesized, but the simulator was stopped for memory while it built it. The target exists
-  (``make pd-top-test-synth pd-top-test``), and ``make pnr`` fails while it has no pass.
-- The six blocks of the first set were laid out on older RTL and before the slew margin, and
-  ``izs_sched`` has changed since.
+- The equivalence check of ``izs_ingest`` ends with no answer (exit 2), after 1,200 s on commit
+  ``66b450f`` and after 3,600 s with the reset named on commit ``d241bcf``.
+- The top-level test ``top_pass0`` has not run to its end on a netlist of ``izs_top``. The
+  units' netlists were synthesized, and the simulator built them with the testbench, but the
+  out-of-memory handler stopped both runs, at 4.3 and 8.3 GB, on the shared machine. The target
+  exists (``make pd-top-test-synth pd-top-test``), and ``make pnr`` fails while it has no pass.
+- ``izs_wdma`` was laid out on the RTL of commit ``659f16a`` and before the slew margin, and its
+  run on the present RTL has not finished.
 - The whole of ``izs_top`` has not been laid out. It is far past 40,000 cells, and only the
   units above were taken through the layout.
 - The port delays count from the clock at the port, and the clock tree of a large unit adds
