@@ -66,12 +66,12 @@ counts are those of synthesis, run on the RTL of commit ``66b450f``.
 =========== ========= ============== ============= ==================================================
 Block       Beams     Cells, 64      Cells, 8      Reason
 =========== ========= ============== ============= ==================================================
-izs_skid    -         316            -             no parameter
-izs_fifo    -         647            -             no parameter
-izs_regs    64        9,959          -             under 40,000 at 64
-izs_rdma    64        18,442         -             under 40,000 at 64
-izs_sched   8         -              25,144        size of its unit testbench, which runs on the netlist
-izs_wdma    8         -              23,943        packing buffers grow with beams
+izs_skid    -         203            -             no parameter
+izs_fifo    -         513            -             no parameter
+izs_regs    64        8,133          -             under 40,000 at 64
+izs_rdma    64        13,474         -             under 40,000 at 64
+izs_sched   8         -              22,888        size of its unit testbench, which runs on the netlist
+izs_wdma    8         -              24,011        packing buffers grow with beams
 izs_ingest  8         46,857         36,096        past 40,000 at 64
 izs_scrunch 64        21,150         18,913        under 40,000 at 64
 izs_tree1   8         -              135,508       delay-line macros grow with beams
@@ -81,10 +81,11 @@ izs_boxcar  64        177,949        177,949       does not depend on beams
 izs_cand    8         204,595        191,931       past 40,000 at 64, smaller at 8
 =========== ========= ============== ============= ==================================================
 
-The counts of ``izs_skid``, ``izs_fifo``, ``izs_regs``, ``izs_rdma`` and ``izs_sched`` are
-those of their last layout run on commit ``d241bcf``, below. ``izs_tree1`` at 64 beams was not
-synthesized, because its delay lines would take several hundred macros. At 1 beam, below the
-range of the specification, it still has 134,982 cells, so a smaller size would not help.
+The counts of ``izs_skid``, ``izs_fifo``, ``izs_regs``, ``izs_rdma``, ``izs_sched`` and
+``izs_wdma`` are those of the synthesis in their last layout run, on commit ``d241bcf`` (below).
+``izs_tree1`` at 64 beams was not synthesized, because its delay lines would take several
+hundred macros. At 1 beam, below the range of the specification, it still has 134,982 cells, so
+a smaller size would not help.
 
 The top-level test on a netlist
 -------------------------------
@@ -165,20 +166,17 @@ Layout, unit by unit
 ~~~~~~~~~~~~~~~~~~~~
 
 The table holds the last run of each block, from the one ``syn/config.mk`` and
-``syn/izs_top.sdc``. Three sets of runs stand in it:
+``syn/izs_top.sdc``. Two sets of runs stand in it:
 
-- ``izs_skid``, ``izs_fifo``, ``izs_regs``, ``izs_rdma``, ``izs_sched`` and ``izs_ingest`` were
-  laid out on the RTL of commit ``d241bcf`` through the steps of ``make pnr``
-  (``make pd-block-BLOCK pd-reset-BLOCK``), the small blocks one at a time on one thread and
+- ``izs_skid``, ``izs_fifo``, ``izs_regs``, ``izs_rdma``, ``izs_sched``, ``izs_wdma`` and
+  ``izs_ingest`` were laid out on the RTL of commit ``d241bcf`` through the steps of ``make pnr``
+  (``make pd-block-BLOCK pd-reset-BLOCK``), the six small blocks one at a time on one thread and
   ``izs_ingest`` beside them on two. ``izs_tree2`` was started on two threads at the same time
   (below).
 - ``izs_scrunch`` and ``izs_tree2`` were laid out on the RTL of commit ``66b450f`` in the same
   way. The 10% slew margin was set after the first run of ``izs_scrunch`` and after ``izs_tree2``
   had passed global routing. ``izs_scrunch`` was not run again, and the run of ``izs_tree2`` on
   commit ``d241bcf`` was stopped by its time limit (below).
-- ``izs_wdma`` was laid out by ``make pnr PD_JOBS=7 PD_THREADS=2`` on the RTL of commit
-  ``659f16a``, before the slew margin was set. Its run on commit ``d241bcf`` was still in
-  detailed routing when these notes were written.
 
 Other jobs loaded the machine to some 25 to 45 on 8 cores during these runs and at times left
 less than 1 GB of memory free.
@@ -197,7 +195,7 @@ izs_fifo    -          647        83.6    969.3    25.5   1199.7    23.2   0    
 izs_sched   8       25,144     4,912.6    249.2    59.6    695.7     9.0   0        0 proved      pass
 izs_regs    64       9,959     8,545.7    493.7    27.9    656.1    22.2   0        0 proved      pass
 izs_rdma    64      18,442     5,112.0    565.2    58.8    729.5    12.5   0        0 proved      pass
-izs_wdma    8       54,111   119,656.8     37.9    53.5    466.9     8.3   0        0 proved      pass
+izs_wdma    8       57,747   119,860.0    136.0    57.4    508.3    14.5   0        0 proved      pass
 izs_scrunch 64      43,528   129,893.7    212.0    15.7    841.1     4.1   0        0 proved      pass
 izs_scrunch 64      43,770   130,016.1    162.3    22.0    856.0    -9.0   0        0 proved      pass
 izs_ingest  8       45,678     9,566.8    269.8    37.0    617.3     9.4   0        0 no answer   pass
@@ -260,7 +258,8 @@ took 45 minutes to reach detailed routing, so none of them could be taken throug
 time there was. ``izs_boxcar`` missed the synthesis estimate by 79 ps at 64 beams on commit
 ``66b450f`` and meets it by 49 ps after the timing changes.
 
-Every run on commit ``d241bcf`` that finished had no slew or load violation. The unit test
+Every run on commit ``d241bcf`` that finished had no slew or load violation. ``izs_wdma`` took
+2,604 s of its 2,700 s limit on the loaded machine, and ``izs_regs`` 1,383 s. The unit test
 ``sched_flow`` passed on the synthesized netlist of ``izs_sched`` (``make pd-netlist-test``,
 11 s).
 
@@ -317,8 +316,6 @@ Unmet items
   units' netlists were synthesized, and the simulator built them with the testbench, but the
   out-of-memory handler stopped both runs, at 4.3 and 8.3 GB, on the shared machine. The target
   exists (``make pd-top-test-synth pd-top-test``), and ``make pnr`` fails while it has no pass.
-- ``izs_wdma`` was laid out on the RTL of commit ``659f16a`` and before the slew margin, and its
-  run on the present RTL has not finished.
 - The whole of ``izs_top`` has not been laid out. It is far past 40,000 cells, and only the
   units above were taken through the layout.
 - The port delays count from the clock at the port, and the clock tree of a large unit adds
