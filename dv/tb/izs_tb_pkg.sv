@@ -597,7 +597,10 @@ package izs_tb_pkg;
       int w = 1 << rec[29:26];
       longint k = ((longint'(rec[79:32]) - job.phi) >>> job.pass) + w - 1;
       longint tau = k + job.c - longint'(Block) * (job.m - 1);
-      if (tau < Block || tau > job.vend || tau - w + 1 - trial < job.vstart)
+      // Samples of a boxcar before the block come through the carry of the job before, so
+      // only those of the job's own block are held to its valid range.
+      longint first = tau - w + 1 < Block ? longint'(Block) : tau - w + 1;
+      if (tau < Block || tau > job.vend || first - trial < job.vstart)
         fail($sformatf("%s candidate trial %0d width %0d at tile position %0d, valid range %0d to %0d",
                        job.name(), trial, w, tau, job.vstart, job.vend));
     endfunction

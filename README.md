@@ -145,16 +145,6 @@ This tree is not a release: `make pnr` does not pass, and `make perf` and the RT
 - No top-level test has run on a netlist of `izs_top`. The netlist at 8 beams (818,558 cells,
   units kept as modules) was synthesized, and the simulator was stopped for memory while it
   built it (`make pd-top-test-synth pd-top-test`).
-- `top_desc_loss` fails on the testbench's boxcar sweep check alone. Its stall makes ingest
-  drop 218 spectra, and the test now learns each drop on arrival from a pulse inside ingest,
-  so the model dead-fills the same slots, its drop count equals `CNT_DROPPED` and every level-1
-  word, level-2 sample and record matches. The sweep check then fails 48 candidates. The 30
-  it prints are width-256 candidates of block 2 of both beams (tile positions 1,055 to 1,151,
-  trials 864 to 1,022) whose boxcar begins in block 1. The specification lets a boxcar run
-  continue across jobs through the carry (Boxcars and threshold), but the check takes every
-  sample of the boxcar to lie in the job's own block. With the check limited to the samples
-  of the job's own block the test passed with no error, on a copy of the tree that was not
-  committed.
 - Ingest keeps the slots of spectra dropped while its order is full as one run of slots
   (see the specification, Input and framing). A dropped spectrum whose beam lies above the
   run's top beam, or whose slots would take the run past 65,536, gets no place, so a frame
