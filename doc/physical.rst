@@ -158,7 +158,7 @@ Layout, unit by unit
 ~~~~~~~~~~~~~~~~~~~~
 
 The table holds the last run of each block, from the one ``syn/config.mk`` and
-``syn/izs_top.sdc``. Two sets of runs stand in it:
+``syn/izs_top.sdc``. Three sets of runs stand in it:
 
 - ``izs_skid``, ``izs_fifo``, ``izs_sched``, ``izs_regs``, ``izs_rdma`` and ``izs_wdma`` were
   laid out by ``make pnr PD_JOBS=7 PD_THREADS=2`` on the RTL of commit ``659f16a``, before the
@@ -170,6 +170,11 @@ The table holds the last run of each block, from the one ``syn/config.mk`` and
   cores and at times left less than 1 GB of memory free. The 10% slew margin was set after the
   first run of ``izs_scrunch`` and after ``izs_tree2`` had passed global routing, so only the
   ``izs_ingest`` run and the second ``izs_scrunch`` run had it.
+- ``izs_tree1``, ``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` were laid out on the RTL of
+  commit ``d241bcf`` through the same steps with ``PD_THREADS=2``, two at a time. They ran on
+  the settings of ``syn/config.mk`` that the ``izs_ingest`` run had, with none of their own.
+  Other jobs again loaded the machine to between 20 and 45 on 8 cores and at times left less
+  than 1 GB of memory free.
 
 Slack is in ps at the WC and BC corners after extraction. Cells and area count no fillers or
 taps, and include the macros (1 in ``izs_sched``, 8 in ``izs_regs``, 1 in ``izs_rdma``, 41 in
@@ -190,10 +195,10 @@ izs_scrunch 64      43,528   129,893.7    212.0    15.7    841.1     4.1   0    
 izs_scrunch 64      43,770   130,016.1    162.3    22.0    856.0    -9.0   0        0 proved      pass
 izs_ingest  8       42,382     9,207.6    167.5    38.5    630.3     9.1   0        0 no answer   pass
 izs_tree2   64     162,504   199,190.9    104.7    39.0    796.8    10.3   0        0 proved      pass
-izs_tree1   8            -           -        -       -        -       -   -        - not run     -
-izs_detrend 64           -           -        -       -        -       -   -        - not run     -
-izs_boxcar  64           -           -        -       -        -       -   -        - not run     -
-izs_cand    8            -           -        -       -        -       -   -        - not run     -
+izs_tree1   8      261,368   250,207.7     18.7    52.6    492.9    11.6   0        0 no answer   pass
+izs_detrend 64     123,346    17,328.9    146.7    21.8    526.8     8.8   0        0 proved      pass
+izs_boxcar  64     231,018    34,923.8    183.6    29.9    594.8     7.7   0        0 proved      pass
+izs_cand    8      218,098    34,873.1    111.0    37.7    495.8    10.0   0        0 proved      pass
 =========== ===== ======== =========== ======== ======= ======== ======= === ======== =========== =====
 
 ``izs_scrunch`` was laid out twice. The first run routed with no DRC violation and no
@@ -224,11 +229,43 @@ earlier run at these settings below, because the RTL of ``izs_tree2`` had not ch
 them and the flow gives the same result for the same inputs. Both runs predate the sub-bank
 select change of the tree2 buffers, which has not been laid out.
 
-``izs_tree1``, ``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` were synthesized (cell counts
-above) but not laid out. Each is past 100,000 cells, and on the shared machine ``izs_tree2``
-took 45 minutes to reach detailed routing, so none of them could be taken through layout in the
-time there was. ``izs_boxcar`` missed the synthesis estimate by 79 ps at 64 beams on commit
-``66b450f`` and meets it by 49 ps after the timing changes.
+The four largest units were synthesized again on commit ``d241bcf`` as the first step of
+``make pd-block-BLOCK``. The estimate is the synthesis slack with the buffers, wires and clock
+tree of the layout. The layout time is that of the router's flow alone.
+
+=========== ===== ======= ========= ====== ======== ===================
+Unit        Beams Cells   Registers Macros Estimate Layout time
+=========== ===== ======= ========= ====== ======== ===================
+izs_tree1   8     142,042    36,578     80 +11 ps   4,642 s and 2,337 s
+izs_detrend 64    103,414    25,176      0 +60 ps   1,318 s
+izs_boxcar  64    182,883    44,434      2 +33 ps   3,159 s
+izs_cand    8     195,783    63,145      0 +2 ps    2,567 s
+=========== ===== ======= ========= ====== ======== ===================
+
+``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` met every check in one run each, within their
+5,400 s limit. Hold repair put in 11,187, 35,703 and 11,240 buffers, half or more of the cells
+that layout added. The clock reaches the registers some 270 ps (``izs_detrend``), 340 ps
+(``izs_boxcar``) and 355 ps (``izs_cand``) after the clock port, while the minimum input delay
+is 50 ps. Detailed routing had cleared every violation by its sixth iteration. The three routed
+netlists were proved equal to their RTL in about 4, 14 and 12 minutes, and the three
+synthesized netlists left reset with every control output known.
+
+``izs_tree1`` misses two checks. One slew limit is missed at WC, where the input ``B`` of
+``_240450_`` sees 321.1 ps against 320 ps, and the equivalence check of its routed netlist used
+up its 1,200 s budget and ended with no answer (exit 2), which counts as a failure. Routing,
+slack at both corners and the reset check pass. Its 80 delay-line macros set the core at
+599,006 um^2 for 40% utilization, which leaves 304,436 um^2 of rows for 21,509 um^2 of cells,
+and the clock tree reaches the registers 651 to 738 ps after the port. Hold repair after the
+clock tree stopped at its cap of 48,887 buffers with the path from ``scr_beam[5]`` to
+``u_desc.mem[4][78]`` still 637.6 ps short at WC, and the repair after global routing added
+21,322 buffers and met hold. The run was stopped by the machine's out-of-memory handler 6.7
+minutes into detailed routing, at 4.4 GB and 4,642 s after it started. Detailed routing was
+then started again from the saved global route with the same settings, and with the rest of the
+flow took 2,337 s at a peak of 5.4 GB. It left 25,498 violations after its first iteration, one
+after its sixth and none at its end. No run with other settings was made. The slew repair after
+global routing works to the 10% margin, and the pin ended 1.1 ps over the limit after
+extraction, so a larger slew margin for this unit is the first setting to try. The equivalence
+check has not been run again with a larger budget.
 
 Every run of the first set had no slew or load violation, and the unit test ``sched_flow``
 passed on the synthesized netlist of ``izs_sched``.
@@ -276,9 +313,13 @@ Unmet items
   so it has not passed within one run of ``make pnr``.
 - ``izs_scrunch`` misses after two runs. The first has one slew violation at WC (324.9 ps
   against 320 ps), the second, with the slew margin, misses hold at BC by 9.0 ps.
-- ``izs_tree1``, ``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` have not been laid out. Each
-  stays past 100,000 cells at any ``MAX_BEAMS`` the specification allows, so each must be laid
-  out whole. ``izs_boxcar`` alone met the synthesis estimate by 49 ps after the timing changes.
+- ``izs_tree1`` misses one slew limit at WC by 1.1 ps, and the equivalence check of its routed
+  netlist ended with no answer after its 1,200 s budget. Its detailed routing was run from the
+  saved global route after the out-of-memory handler stopped the first run, so it has not
+  passed within one run of ``make pnr`` or within its 5,400 s limit, and no second run with
+  other settings was made.
+- ``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` meet every check, each in one run of the
+  steps of ``make pnr`` on commit ``d241bcf``, but not inside one call of ``make pnr``.
 - The equivalence check of ``izs_ingest`` ended with no answer after its 1,200 s budget.
 - The top-level test ``top_pass0`` has not run on a netlist of ``izs_top``. Its netlist was
   synthesized, but the simulator was stopped for memory while it built it. The target exists
