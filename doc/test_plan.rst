@@ -216,6 +216,24 @@ counters and ``IRQ_STATUS`` at the end.
        port, at least once). No record, no later job and no level-1 word may
        differ from the model, which searches nothing of the shed jobs and
        starts the next job of each beam cold.
+   * - ``top_stop_open``
+     - One beam in pass 0. A read of job 0's tile 10 is held in memory from
+       about frame 1,100 until 50,000 cycles after STOP, and STOP completes
+       100 edges after the first beat of frame 4,096, so the writer opens
+       block 4 in slot 0 while STOPPING and job 0 still has tiles to read
+       there. Job 0 may be shed with a SHED summary or searched, but its
+       records must match the model, which searches block 0 alone. Every
+       block is accounted for by its summary or a SHED summary, and the
+       drain must end. The test fails if the OPEN of block 4 comes before
+       STOP or a kill comes before it.
+   * - ``top_drop_stray``
+     - Four beams on eight. The memory write channel is held as in
+       ``top_desc_loss``, and after the first dropped spectrum that leaves
+       beams of its frame to come, one spectrum of beam 6 is sent, then the
+       rest of the frame. That beam is at or above ``BEAMS``, so it takes no
+       part in framing and counts in ``CNT_BAD_BEAM``. ``FRAME_LO`` must
+       equal the frames sent, and every record after the run must match
+       the model.
 
 Nothing at the ports shows which spectrum was dropped, because
 ``s_axis_spec_tready`` stays high and the rate at which ingest empties its

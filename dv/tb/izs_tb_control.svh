@@ -47,6 +47,7 @@
     int group_holds = 0;
 
     function bit control_test();
+      if (test inside {"stop_open", "drop_stray"}) return 1;
       return test inside {"desc_loss", "stop_frame", "stop_shed", "stop_held", "kill_half"};
     endfunction
 
@@ -88,6 +89,21 @@
           slow_to = 4 * Block + 16;
           slow_latency = 4000;
           allow_shed = 1;
+        end
+        // a read of job 0 held across the OPEN of block 4, which follows STOP
+        "stop_open": begin
+          beams = 1;
+          pass_en = 4'b0001;
+          frames = 4 * Block;
+          frame_cycles = 400;
+          allow_shed = 1;
+        end
+        // a stray beam above BEAMS inside a run of dropped slots
+        "drop_stray": begin
+          beams = max_beams / 2;
+          frames = 1300;
+          lose_from = 600;
+          lose_frames = 30;
         end
         default: ;
       endcase
@@ -161,6 +177,11 @@
         join_none
       case (test)
         "desc_loss": lossy_traffic(frames);
+        "stop_open": stop_open_test();
+        "drop_stray": begin
+          stray_traffic(frames);
+          check_frame_count();
+        end
         "stop_frame": begin
           mem.latency = 250;
           mem.jitter = 150;
@@ -351,6 +372,8 @@
           if (sheds_before_stop == 0) fail("no job was shed before STOP");
           if (sb.shed_summaries == shed_summaries_at_stop) fail("no SHED summary waited at STOP");
         end
+        "stop_open": stop_open_checks();
+        "drop_stray": drop_stray_checks();
         "kill_half": begin
           $display("  buffer writes meeting outstanding reads of the same buffer %0d, SHED summaries %0d",
                    mem.buffer_meetings, sb.shed_summaries);
@@ -359,4 +382,182 @@
         end
         default: ;
       endcase
+    endfunction
+
+    // STOP IN THE FIRST FRAME OF A BLOCK
+    // A read of job 0's tile 10 is held in memory, so job 0 still has tiles to read from slot 0
+    // when block 4 opens there. STOP follows the first beat of frame 4,096 by about 100 cycles,
+    // while that spectrum is still in tree1, so the writer's OPEN of block 4 comes after STOP.
+    // Job 0 may be shed at that OPEN or searched on block 0 alone, and either way its records
+    // match the model and its block is accounted for.
+    localparam int OpenStopDelay = 100;  // edges from the first beat of frame 4,096 to STOP
+    localparam int OpenStopWindow = 200;
+    localparam int OpenRelease = 50_000;  // cycles the read stays held after STOP
+
+    int open_hold = -1;
+    longint open_hold_frame = -1;
+    longint open_hold_edge = -1;
+    bit [31:0] open_frame_lo = 0;
+
+    task stop_open_test();
+      byte unsigned data[Channels];
+      open_hold = add_hold(0, 10);
+      fork
+        hold_reads();
+        begin
+          while (!hold_taken[open_hold]) @(posedge sif.clk);
+          open_hold_frame = model.frame;
+          open_hold_edge = izs_tb_watch_pkg::now;
+        end
+      join_none
+      traffic(frames);
+
+      // frame 4,096 after a quiet input
+      repeat (2000 + 2 * frame_cycles) @(posedge sif.clk);
+      gen.spectrum(0, model.frame + 1, data);
+      model.spectrum(0, SpecBeats, data);
+      fork
+        begin
+          mark_beat = 1;
+          source.send(0, SpecBeats, data);
+        end
+        begin
+          wait (marked_beat_at >= 0);
+          // the APB setup and access phases take the last edges
+          while (ctl_cycle < marked_beat_at + OpenStopDelay - 3) @(posedge sif.clk);
+          reg_write(RegCmd, CmdStop);
+        end
+      join
+      reg_read(16'h0030, open_frame_lo);
+      $display("[%0d] STOP %0d edges after the first beat of frame %0d, FRAME_LO %0d", cycle,
+               stop_at - marked_beat_at, 4 * Block, open_frame_lo);
+
+      fork
+        begin
+          repeat (OpenRelease) @(posedge sif.clk);
+          release_hold(open_hold, mem.cycle + 200);
+        end
+      join_none
+      watch_drain();
+    endtask
+
+    function longint first_stop_edge();
+      longint edges[$] = izs_tb_watch_pkg::cmd_at;
+      int values[$] = izs_tb_watch_pkg::cmd_value;
+      bit refused[$] = izs_tb_watch_pkg::cmd_err;
+      foreach (edges[i]) if (values[i] == CmdStop && !refused[i]) return edges[i];
+      return -1;
+    endfunction
+
+    function void stop_open_checks();
+      longint stop_edge = first_stop_edge();
+      longint opens[$] = izs_tb_watch_pkg::open_at;
+      longint kills[$] = izs_tb_watch_pkg::kill_at;
+      longint last_open = opens.size() > 0 ? opens[$] : -1;
+      int kills_before = 0;
+      int kills_after = 0;
+      izs_job job = model.find_job(0, 0, 0);
+      string fate = "not released";
+      string firsts = "";
+      foreach (kills[i])
+        if (kills[i] < stop_edge) kills_before++;
+        else kills_after++;
+      if (job != null) fate = sb.own_summary.exists(job.name()) ? "searched" : "shed";
+      $display("  read of tile 10 held from frame %0d (edge %0d), STOP on edge %0d, last OPEN on edge %0d",
+               open_hold_frame, open_hold_edge, stop_edge, last_open);
+      if (sb.shed_first.exists(0)) foreach (sb.shed_first[0][n]) firsts = {firsts, $sformatf(" %0d", sb.shed_first[0][n])};
+      $display("  kills %0d before STOP and %0d after it (last on edge %0d), job 0 %s", kills_before, kills_after,
+               kills.size() > 0 ? kills[$] : -1, fate);
+      $display("  SHED summaries %0d counting %0d blocks, first blocks:%s", sb.shed_summaries, sb.shed_total, firsts);
+      if (open_hold_frame < 0) fail("the read of job 0's tile 10 was never held");
+      if (stop_edge < 0) fail("no STOP accepted");
+      if (marked_beat_at < 0 || stop_at - marked_beat_at < 0 || stop_at - marked_beat_at >= OpenStopWindow)
+        fail($sformatf("STOP %0d edges after the first beat of frame %0d", stop_at - marked_beat_at, 4 * Block));
+      if (open_frame_lo != 4 * Block + 1)
+        fail($sformatf("FRAME_LO %0d after STOP, frame %0d not begun before it", open_frame_lo, 4 * Block));
+      if (last_open <= stop_edge) fail("the OPEN of block 4 came before STOP");
+      if (kills_before > 0) fail($sformatf("%0d kills before STOP, job 0 was not running at the OPEN of block 4",
+                                           kills_before));
+    endfunction
+
+    // STRAY BEAM INSIDE A RUN OF DROPPED SLOTS
+    // As in the lost-spectrum test, but at BEAMS below MAX_BEAMS. After the first dropped
+    // spectrum that leaves beams of its frame to come, one spectrum of a beam at or above BEAMS
+    // is sent, then the rest of the frame. Such a beam takes no part in framing and is counted
+    // as a bad beam, so the model is given it as a bad spectrum whatever ingest did with it.
+    int stray_beam = -1;
+    longint stray_frame = -1;
+    int stray_after = -1;  // beam sent just before the stray spectrum
+    int stray_arrival_drops = -1;
+    int frames_sent = 0;
+    bit [31:0] stray_frame_lo = 0;
+
+    task stray_traffic(int count);
+      longint start = cycle;
+      stray_beam = max_beams - 2;
+      if (stray_beam < beams) fail($sformatf("no beam between BEAMS %0d and MAX_BEAMS %0d", beams, max_beams));
+      for (int f = 0; f < count; f++) begin
+        longint t = model.frame + 1;
+        bit lossy = f >= lose_from && f < lose_from + lose_frames + 8;
+        while (cycle < start + longint'(f) * frame_cycles) @(posedge sif.clk);
+        if (f == lose_from) mem.hold_write = 1;
+        if (f == lose_from + lose_frames) mem.hold_write = 0;
+        for (int b = 0; b < beams; b++) begin
+          byte unsigned data[Channels];
+          int drops_at_start = drop_arrivals;
+          int lost;
+          gen.spectrum(b, t, data);
+          mark_beat = 1;
+          source.send(b, SpecBeats, data);
+          repeat (lossy ? LossWindow : DropWindow) @(posedge sif.clk);
+          lost = drop_arrivals - drops_at_start;
+          if (lost > 1) fail($sformatf("%0d drops on arrival within spectrum %0d of beam %0d", lost, t, b));
+          model.spectrum(b, SpecBeats, data, lost != 0);
+          if (lost != 0) begin
+            spectra_lost++;
+            if (first_lost_frame < 0) first_lost_frame = t;
+            last_lost_frame = t;
+          end
+          if (lost != 0 && stray_frame < 0 && b < beams - 1) begin
+            byte unsigned stray[Channels];
+            drops_at_start = drop_arrivals;
+            gen.spectrum(stray_beam, t, stray);
+            mark_beat = 1;
+            source.send(stray_beam, SpecBeats, stray);
+            repeat (LossWindow) @(posedge sif.clk);
+            stray_arrival_drops = drop_arrivals - drops_at_start;
+            model.spectrum(stray_beam, SpecBeats, stray);
+            stray_frame = t;
+            stray_after = b;
+            $display("[%0d] stray beam %0d sent in frame %0d after dropped beam %0d, %0d drops on arrival",
+                     cycle, stray_beam, t, b, stray_arrival_drops);
+          end
+        end
+        frames_sent++;
+      end
+    endtask
+
+    // FRAME_LO once ingest has emptied its FIFO, against the frames sent.
+    task check_frame_count();
+      repeat (2000 + 2 * frame_cycles) @(posedge sif.clk);
+      reg_read(16'h0030, stray_frame_lo);
+      $display("[%0d] FRAME_LO %0d after %0d frames sent", cycle, stray_frame_lo, frames_sent);
+      if (stray_frame_lo != frames_sent)
+        fail($sformatf("FRAME_LO %0d, frames sent %0d", stray_frame_lo, frames_sent));
+    endtask
+
+    function void drop_stray_checks();
+      int after_run = 0;
+      $display("  spectra dropped %0d in frames %0d to %0d, stray beam %0d in frame %0d after beam %0d",
+               spectra_lost, first_lost_frame, last_lost_frame, stray_beam, stray_frame, stray_after);
+      if (stray_frame < 0) fail("no stray spectrum was sent inside a run");
+      if (model.frames_begun != frames_sent)
+        fail($sformatf("model began %0d frames, %0d sent", model.frames_begun, frames_sent));
+      // record groups summarized after the run with samples past it
+      foreach (model.released[i]) begin
+        izs_job j = model.released[i];
+        if (sb.own_summary.exists(j.name()) && model.sample_of(j) + Block > last_lost_frame) after_run++;
+      end
+      $display("  %0d job summaries of blocks ending after the run checked against the model", after_run);
+      if (after_run == 0) fail("no job of a block ending after the run was checked");
     endfunction

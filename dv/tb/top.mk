@@ -7,6 +7,7 @@ TESTS += top_model_selftest top_axi_mem_selftest top_pass0 top_beams top_wideban
   top_pending_write top_cfg_change top_counters top_edge256 \
   top_meet_stop top_stop_edge top_commit_edge top_spike top_mem_errors top_shed_queued top_shed_fill top_kill_cold top_kill_drain
 TESTS += top_desc_loss top_stop_frame top_stop_shed top_stop_held top_kill_half
+TESTS += top_stop_open top_drop_stray
 QUICK_TESTS += top_model_selftest top_axi_mem_selftest top_pass0 top_beams
 
 $(eval $(call sim_test,top_model_selftest,dv/model/izs_model_selftest.f,izs_model_selftest,))
@@ -43,3 +44,5 @@ $(eval $(call sim_test,top_shed_queued,$(TB_F),tb_top,+TEST=shed_queued $(TOP_ST
 $(eval $(call sim_test,top_shed_fill,$(TB_F),tb_top,+TEST=shed_fill $(TOP_START)))
 $(eval $(call sim_test,top_kill_cold,$(TB_F),tb_top,+TEST=kill_cold $(TOP_START)))
 $(eval $(call sim_test,top_kill_drain,$(TB_F),tb_top,+TEST=kill_drain $(TOP_START)))
+$(eval $(call sim_test,top_stop_open,$(TB_F),tb_top,+TEST=stop_open $(TOP_START)))
+$(eval $(call sim_test,top_drop_stray,$(TB_F),tb_top,+TEST=drop_stray $(TOP_START)))
