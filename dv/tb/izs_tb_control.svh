@@ -398,6 +398,16 @@
     longint open_hold_frame = -1;
     longint open_hold_edge = -1;
     bit [31:0] open_frame_lo = 0;
+    longint slot0_read_at[$];  // edges of reads of beam 0 pass 0 slot 0 from frame 4,096 on
+
+    task watch_slot0_reads();
+      bit [39:0] lo = model.mem_base;
+      forever begin
+        @(posedge sif.clk);
+        if (aif.arvalid === 1 && aif.arready === 1 && aif.araddr >= lo && aif.araddr < lo + (40'd1 << 21))
+          slot0_read_at.push_back(izs_tb_watch_pkg::now);
+      end
+    endtask
 
     task stop_open_test();
       byte unsigned data[Channels];
@@ -414,6 +424,9 @@
 
       // frame 4,096 after a quiet input
       repeat (2000 + 2 * frame_cycles) @(posedge sif.clk);
+      fork
+        watch_slot0_reads();
+      join_none
       gen.spectrum(0, model.frame + 1, data);
       model.spectrum(0, SpecBeats, data);
       fork
@@ -469,6 +482,17 @@
       $display("  kills %0d before STOP and %0d after it (last on edge %0d), job 0 %s", kills_before, kills_after,
                kills.size() > 0 ? kills[$] : -1, fate);
       $display("  SHED summaries %0d counting %0d blocks, first blocks:%s", sb.shed_summaries, sb.shed_total, firsts);
+      // Measured only. The specification gives the kill two cycles after the OPEN in its
+      // hard-shed rule, but says nothing is shed while STOPPING.
+      if (kills_after > 0) begin
+        longint fills[$] = izs_tb_watch_pkg::fill_at;
+        int reads_between = 0;
+        int fills_between = 0;
+        foreach (slot0_read_at[i]) if (slot0_read_at[i] > last_open + 2 && slot0_read_at[i] <= kills[$]) reads_between++;
+        foreach (fills[i]) if (fills[i] > last_open + 2 && fills[i] <= kills[$]) fills_between++;
+        $display("  kill %0d edges after the OPEN of block 4, with %0d reads of slot 0 and %0d tile fills between",
+                 kills[$] - last_open, reads_between, fills_between);
+      end
       if (open_hold_frame < 0) fail("the read of job 0's tile 10 was never held");
       if (stop_edge < 0) fail("no STOP accepted");
       if (marked_beat_at < 0 || stop_at - marked_beat_at < 0 || stop_at - marked_beat_at >= OpenStopWindow)
