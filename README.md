@@ -167,6 +167,18 @@ This tree is not a release: `make pnr` does not pass, and `make perf` and the RT
   to a spectrum the run cannot take. The two agree for a stream in beam order with every beam
   present, which is all that `top_desc_loss` sends. The ingest unit bench models the run as
   specified.
+- The specification says that nothing is shed while STOPPING, but its hard-shed rule has no
+  such exception, and the RTL follows the hard-shed rule. In `top_stop_open` the writer opens
+  block 4 after STOP while job 0 still reads slot 0, and job 0 is shed and counted by a SHED
+  summary during the drain. The test accepts the shed and requires bit-exact records, and the
+  STOP paragraph has not been changed (design review R21). The kill reached the fetcher about
+  49,900 cycles after that OPEN, once the held read of tile 10 returned and its fill ended,
+  not within the two cycles of the hard-shed rule. No read of slot 0 was issued in between.
+  This is measured and printed, not checked.
+- A spectrum of a beam at or above `BEAMS` that arrives inside a run of dropped slots moves
+  the run in the specification, which would insert a frame. The RTL keeps the frames sent and
+  counts it in `CNT_BAD_BEAM` (`top_drop_stray`, beam 6 at `BEAMS` 4 on 8). The specification
+  has not been changed (design review R26).
 - When a kill finds the next job of its stream started, that job is marked cold, and the
   fetcher turns every carry record of it into a cold marker, those read before the mark
   included (`rdma_cold`, `sched_kill_succ`). This is in time only because the killed job's
