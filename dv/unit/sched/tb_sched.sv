@@ -1219,6 +1219,57 @@ module tb_sched;
             $error("late cold marks %0d, hard sheds %0d: five each expected", late_colds, hk_seen);
             errors++;
           end
+        end else if (scenario == "stop_open") begin
+          // The writer opens blocks m + 3 and m + 4 after STOP, while job m still has tiles to
+          // fetch and jobs m + 1 and m + 2 are queued. The two opens take the overlap buffers of
+          // jobs m and m + 1, so both are hard shed in STOPPING as at any other time, and the
+          // drain waits for their notices.
+          fill_lat = 30;
+          jc_lat = 50;
+          any_live_pct = 100;
+          for (int round = 0; round < 4; round++) begin
+            int m;
+            int shed_before;
+            m = 10 * round;
+            tc_budget = 3 + 4 * round;
+            send_event_live(`IZS_WB_OPEN, 2, round, m, 0, 0, 0, 0, 0, 1);
+            send_event_live(`IZS_WB_DONE, 2, round, m, 1, 17, 0, 1023, 0, 1);
+            for (int n = m + 1; n <= m + 2; n++) begin
+              send_event_live(`IZS_WB_OPEN, 2, round, n, 0, 0, 0, 0, 0, 1);
+              send_event_live(`IZS_WB_DONE, 2, round, n, 0, 0, 0, 1023, 0, 1);
+            end
+            while (tc_budget != 0) @(posedge clk);
+            repeat (20) @(posedge clk);
+            shed_before = sheds_seen;
+            fork
+              stop_drain(-1);
+              begin
+                int n;
+                while (!st_stopping) @(posedge clk);
+                repeat (50 * round) @(posedge clk);
+                send_event_live(`IZS_WB_OPEN, 2, round, m + 3, 0, 0, 0, 0, 0, 1);
+                send_event_live(`IZS_WB_OPEN, 2, round, m + 4, 0, 0, 0, 0, 0, 1);
+                n = 0;
+                while (sheds_seen - shed_before < 2 && n < 100) begin
+                  @(posedge clk);
+                  n++;
+                end
+                if (sheds_seen - shed_before != 2 || !st_stopping) begin
+                  $error("%0d sheds after an open in STOPPING (STOPPING %0d), two expected",
+                         sheds_seen - shed_before, st_stopping);
+                  errors++;
+                end
+                tc_budget = -1;
+                send_event_live(`IZS_WB_DONE, 2, round, m + 3, 0, 0, 0, 1023, 0, 1);
+                send_event_live(`IZS_WB_DONE, 2, round, m + 4, 0, 0, 0, 500, 0, 1);
+              end
+            join
+          end
+          if (hk_seen != 4 || kills_some != 4 || stops_checked != 4) begin
+            $error("hard sheds %0d, kills with tiles %0d, drains %0d: four each expected", hk_seen,
+                   kills_some, stops_checked);
+            errors++;
+          end
         end else if (scenario == "hard") begin
           // the back end stalls, so the writer catches up with held buffers
           fill_lat = 200;
@@ -1314,7 +1365,8 @@ module tb_sched;
       errors++;
     end
     if ((scenario == "hard" || scenario == "soft" || scenario == "reopen" ||
-         scenario == "kill_offer" || scenario == "kill_succ") && sheds_seen == 0) begin
+         scenario == "kill_offer" || scenario == "kill_succ" || scenario == "stop_open") &&
+        sheds_seen == 0) begin
       $error("scenario %s shed nothing", scenario);
       errors++;
     end

@@ -18,3 +18,5 @@ $(eval $(call sim_test,sched_drain,dv/unit/sched/files.f,tb_sched,+SCENARIO=drai
 $(eval $(call sim_test,sched_kill_offer,dv/unit/sched/files.f,tb_sched,+SCENARIO=kill_offer))
 TESTS += sched_kill_succ
 $(eval $(call sim_test,sched_kill_succ,dv/unit/sched/files.f,tb_sched,+SCENARIO=kill_succ))
+TESTS += sched_stop_open
+$(eval $(call sim_test,sched_stop_open,dv/unit/sched/files.f,tb_sched,+SCENARIO=stop_open))
