@@ -578,10 +578,15 @@ STOP
    Closes the current frame at once, dead-filling the beams missing from
    it, then closes every open block of every beam and pass without waiting
    for a boundary. Unpaired decimation samples are discarded. The jobs of
-   the closed blocks run to completion (nothing is shed while STOPPING),
-   and their records leave. The drain ends on emptiness alone, never on a
-   timer. Once ``STATUS.DRAINED`` is set while STOPPING, RUNNING and
-   STOPPING clear and ``STOPPED`` is raised within two cycles. If no
+   the closed blocks run to completion, and their records leave. No
+   boundary is processed while STOPPING, so no soft shed starts, although
+   the soft shed of a boundary processed before STOP may still shed queued
+   jobs after STOPPING is set. An open that the writer takes after STOP
+   (for example for a beam that STOP dead-fills in the first frame of a
+   block) hard-sheds as at any other time (see Jobs and shedding). The
+   drain ends on emptiness alone, never on a timer. Once
+   ``STATUS.DRAINED`` is set while STOPPING, RUNNING and STOPPING clear
+   and ``STOPPED`` is raised within two cycles. If no
    frame was begun since RUN, nothing is closed. With the output ready
    and the memory latency at most 400 cycles, STOPPING lasts at most 1.5
    native block periods (48.3 M cycles). While the sink holds the output,
@@ -1111,7 +1116,7 @@ Soft shed
    released before the previous boundary has not completed (sent its
    summary). Each overdue beam then sheds one queued job that has not
    started, from the highest pass that has one queued, the oldest of that
-   pass.
+   pass. No boundary is processed while STOPPING (see STOP).
 
 Hard shed
    When the writer opens block m of (b, p), the jobs still holding ring
@@ -1119,7 +1124,8 @@ Hard shed
    read in) are shed. A queued job is dropped. A running job gets no
    further tiles and sends no records. Block m - 4 or m - 3, if it is
    not yet released at that point, is shed when its last write response
-   returns, because its own buffer or its overlap buffer is gone.
+   returns, because its own buffer or its overlap buffer is gone. The hard
+   shed applies while STOPPING too.
 
 A job is shed only before its last tile is read, and records leave only
 after the search completes, so a shed job has never sent a record. Each
