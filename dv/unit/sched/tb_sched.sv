@@ -249,6 +249,7 @@ module tb_sched;
   int late_colds = 0;
   int late_taken = 0;
   int stops_checked = 0;
+  int stopping_sheds = 0;
 
   function automatic int sp(int beam, int pass);
     return beam * 4 + pass;
@@ -594,6 +595,7 @@ module tb_sched;
       // shed notices
       if (sh_valid) begin
         sheds_seen++;
+        if (st_stopping) stopping_sheds++;
         if (shed_q.size() == 0) begin
           $error("unexpected shed of %0d.%0d.%0d", sh_beam, sh_pass, sh_blk);
           errors++;
@@ -1270,6 +1272,43 @@ module tb_sched;
                    kills_some, stops_checked);
             errors++;
           end
+        end else if (scenario == "stop_walk") begin
+          // STOP one cycle after a boundary that finds overdue beams. The boundary's soft shed
+          // walks on in STOPPING, and STOP then closes every open block.
+          fill_lat = 100;
+          jc_lat = 100;
+          tc_ready_pct = 10;
+          for (int b = 0; b < MAX_BEAMS; b++) begin
+            for (int p = 0; p < 4; p++) stream_start(b, p);
+          end
+          for (int r = 0; r < 2; r++) begin
+            boundary();
+            for (int b = 0; b < MAX_BEAMS; b++) stream_step(b, $urandom % 4, 0);
+            repeat (500) @(posedge clk);
+          end
+          freeze = 1;
+          repeat (30) @(posedge clk);
+          @(negedge clk);
+          ing_boundary = 1;
+          @(negedge clk);
+          ing_boundary = 0;
+          boundary_model();
+          fork
+            stop_drain(-1);
+            begin
+              repeat (120) @(posedge clk);
+              tc_ready_pct = 100;
+              freeze = 0;
+              for (int b = 0; b < MAX_BEAMS; b++) begin
+                for (int p = 0; p < 4; p++) stream_step(b, p, 1);
+              end
+            end
+          join
+          if (stopping_sheds == 0 || stops_checked != 1) begin
+            $error("%0d soft sheds in STOPPING and %0d drains, some sheds and one drain expected",
+                   stopping_sheds, stops_checked);
+            errors++;
+          end
         end else if (scenario == "hard") begin
           // the back end stalls, so the writer catches up with held buffers
           fill_lat = 200;
@@ -1365,15 +1404,16 @@ module tb_sched;
       errors++;
     end
     if ((scenario == "hard" || scenario == "soft" || scenario == "reopen" ||
-         scenario == "kill_offer" || scenario == "kill_succ" || scenario == "stop_open") &&
+         scenario == "kill_offer" || scenario == "kill_succ" || scenario == "stop_open" ||
+         scenario == "stop_walk") &&
         sheds_seen == 0) begin
       $error("scenario %s shed nothing", scenario);
       errors++;
     end
     $display(
-        "sched %s: %0d jobs, %0d done, %0d skipped, %0d tiles, %0d sheds (%0d on release), %0d kills, %0d cycles",
+        "sched %s: %0d jobs, %0d done, %0d skipped, %0d tiles, %0d sheds (%0d on release, %0d in STOPPING), %0d kills, %0d cycles",
         scenario, jobs.size(), jobs_done, skipped_seen, tiles_seen, sheds_seen, doomed_sheds,
-        kills_seen, cycle);
+        stopping_sheds, kills_seen, cycle);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;

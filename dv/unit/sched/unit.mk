@@ -20,3 +20,5 @@ TESTS += sched_kill_succ
 $(eval $(call sim_test,sched_kill_succ,dv/unit/sched/files.f,tb_sched,+SCENARIO=kill_succ))
 TESTS += sched_stop_open
 $(eval $(call sim_test,sched_stop_open,dv/unit/sched/files.f,tb_sched,+SCENARIO=stop_open))
+TESTS += sched_stop_walk
+$(eval $(call sim_test,sched_stop_walk,dv/unit/sched/files.f,tb_sched,+SCENARIO=stop_walk))
