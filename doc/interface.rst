@@ -589,7 +589,10 @@ STOP
    and ``STOPPED`` is raised within two cycles. If no
    frame was begun since RUN, nothing is closed. With the output ready
    and the memory latency at most 400 cycles, STOPPING lasts at most 1.5
-   native block periods (48.3 M cycles). While the sink holds the output,
+   native block periods (48.3 M cycles) when no job released before the
+   last boundary is still queued at STOP. A backlog that the soft shed
+   allows adds the work queued at STOP, and STOPPING then lasts at most 2
+   native block periods (64.4 M cycles). While the sink holds the output,
    DRAINED stays low and STOPPING stays set until the last record and
    summary, SHED summaries included, have been accepted.
 
