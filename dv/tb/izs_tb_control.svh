@@ -47,7 +47,8 @@
     int group_holds = 0;
 
     function bit control_test();
-      return test inside {"desc_loss", "stop_frame", "stop_shed", "stop_held", "kill_half"};
+      return test inside {"desc_loss", "stop_frame", "stop_shed", "stop_held", "kill_half", "bresp_hold",
+                          "carry_err_late"};
     endfunction
 
     function void configure_control();
@@ -87,6 +88,20 @@
           slow_from = 4 * Block - 8;
           slow_to = 4 * Block + 16;
           slow_latency = 4000;
+          allow_shed = 1;
+        end
+        // block 1's last write response returns 100 frames after block 4 opens in slot 0
+        "bresp_hold": begin
+          beams = 1;
+          frames = 4 * Block + 300;
+          frame_cycles = 400;
+          allow_shed = 1;
+        end
+        // job 3's last tile waits until job 4 is queued, then its carry write of trial 1,020 fails
+        "carry_err_late": begin
+          beams = 1;
+          frames = 5 * Block + 100;
+          frame_cycles = 400;
           allow_shed = 1;
         end
         default: ;
@@ -186,6 +201,8 @@
           sink.hold = 1;
           stop_and_watch();
         end
+        "bresp_hold": bresp_hold_test();
+        "carry_err_late": carry_err_late_test();
         default: traffic(frames);
       endcase
     endtask
@@ -357,6 +374,235 @@
           if (mem.buffer_meetings == 0) fail("no buffer was written while reads of it were outstanding");
           if (sb.shed_summaries == 0) fail("no job was shed");
         end
+        "bresp_hold": bresp_hold_checks();
+        "carry_err_late": carry_err_late_checks();
         default: ;
       endcase
+    endfunction
+
+    // WRITE RESPONSES HELD ACROSS A REOPEN
+    // The writer issues no burst while 32 write responses are outstanding, so it cannot
+    // write blocks 2 and 3 behind a held response. Pass 0 is therefore disabled from frame
+    // 2,048 to 4,095, and blocks 2 and 3 are never written. The response of block 1's last
+    // burst is held, every later one waits behind it since writes use one ID, and block 4
+    // opens in slot 0, the overlap buffer of job 1, with that response still held. The
+    // writer soon stalls on block 4's bursts, so ingest drops spectra, which the model is
+    // told on arrival. The hold ends 100 frames after frame 4,096.
+    localparam int BrespReleaseFrames = 100;
+    izs_tb_burst bresp_held;
+    longint bresp_held_at = -1;
+    longint bresp_released_at = -1;
+    int bresp_opens = 0;  // opens seen at the release
+    int bresp_queued = 0;  // write responses waiting at the release
+    int bresp_slot0 = 0;  // of them, bursts into slot 0
+    int bresp_lost = 0;
+
+    // Holds the newest burst into slot 1 from frame 2,048 on and lets the one held before it
+    // go, so that at the end only the response of block 1's last burst is held.
+    task hold_bresp();
+      bit [39:0] slot1 = model.mem_base + (40'd1 << 21);
+      while (bresp_released_at < 0) begin
+        @(negedge sif.clk);
+        if (model.frame < 2 * Block) continue;
+        foreach (mem.b_q[i]) begin
+          izs_tb_burst b = mem.b_q[i];
+          if (b == bresp_held || b.addr < slot1 || b.addr >= slot1 + (40'd1 << 21) ||
+              b.ready_at > longint'(1) << 60)
+            continue;
+          if (model.frame >= 3 * Block) fail($sformatf("write into slot 1 at %h during block 3", b.addr));
+          b.ready_at = longint'(1) << 61;
+          if (bresp_held != null) bresp_held.ready_at = mem.cycle;
+          bresp_held = b;
+          bresp_held_at = mem.cycle;
+        end
+      end
+    endtask
+
+    task release_bresp();
+      bit [39:0] slot0 = model.mem_base;
+      if (bresp_held == null) begin
+        fail("no write response of block 1 was held");
+        return;
+      end
+      foreach (mem.b_q[i]) begin
+        bresp_queued++;
+        if (mem.b_q[i].addr >= slot0 && mem.b_q[i].addr < slot0 + (40'd1 << 21)) bresp_slot0++;
+      end
+      bresp_opens = izs_tb_watch_pkg::open_at.size();
+      bresp_held.ready_at = mem.cycle + 2;
+      bresp_released_at = mem.cycle;
+      $display("[%0d] frame %0d: response of %h released after %0d memory cycles, %0d waiting, %0d of them into slot 0, %0d opens seen",
+               cycle, model.frame, bresp_held.addr, bresp_released_at - bresp_held_at, bresp_queued,
+               bresp_slot0, bresp_opens);
+    endtask
+
+    task bresp_hold_test();
+      longint start = cycle;
+      izs_tb_watch_pkg::trace = verbose;
+      fork
+        hold_bresp();
+      join_none
+      for (int f = 0; f < frames; f++) begin
+        byte unsigned data[Channels];
+        int drops_at_start;
+        int lost;
+        while (cycle < start + longint'(f) * frame_cycles) @(posedge sif.clk);
+        if (f == Block + 500 || f == 3 * Block + 500) begin
+          reg_write(RegPassEn, f < 2 * Block ? 4'b0000 : 4'b0001);
+          reg_write(RegCmd, CmdCommit);
+        end
+        if (f == 4 * Block + BrespReleaseFrames) release_bresp();
+        gen.spectrum(0, model.frame + 1, data);
+        drops_at_start = drop_arrivals;
+        source.send(0, SpecBeats, data);
+        repeat (DropWindow) @(posedge sif.clk);
+        lost = drop_arrivals - drops_at_start;
+        if (lost > 1) fail($sformatf("%0d drops on arrival within one spectrum", lost));
+        if (lost != 0) bresp_lost++;
+        model.spectrum(0, SpecBeats, data, lost != 0);
+      end
+    endtask
+
+    function void bresp_hold_checks();
+      izs_job job = model.find_job(0, 0, 1);
+      $display("  response of block 1's last burst held %0d cycles, %0d responses waiting at the release (%0d into slot 0), %0d opens seen, %0d spectra dropped, SHED summaries %0d",
+               bresp_released_at - bresp_held_at, bresp_queued, bresp_slot0, bresp_opens, bresp_lost,
+               sb.shed_summaries);
+      if (job == null) fail("the model has no job of block 1");
+      else
+        $display("  block 1 %s", sb.own_summary.exists(job.name()) ? "searched with its own summary" :
+                 "without a summary of its own");
+      if (model.find_job(0, 0, 2) != null || model.find_job(0, 0, 3) != null)
+        fail("blocks 2 or 3 were released with pass 0 disabled");
+      // opens of blocks 0, 1 and 4
+      if (bresp_opens < 3) fail("block 4 had not opened when the response was released");
+      if (bresp_slot0 == 0) fail("no write into slot 0 waited for its response at the release");
+    endfunction
+
+    // CARRY WRITE ERROR AFTER THE NEXT JOB STARTED
+    // The last burst of job 3's last tile is held in memory until job 4 is queued. Once it is
+    // let go, job 3 computes its last tile, and its carry write of trial 1,020 in the last
+    // round ends in SLVERR. Job 4 issues its first reads at about the same time, so the error
+    // response is held until 400 cycles after job 4's first read, for at most 2,000 cycles,
+    // which stays below the writer's 32 outstanding bursts. A failed carry write makes the
+    // next job of the stream start cold, so the model runs job 4 cold.
+    localparam int CarryErrJob = 3;
+    localparam int CarryErrTrial = 1020;
+    localparam int CarryErrAfterStart = 400;
+    localparam int CarryErrMaxHold = 2000;
+    izs_tb_err_rule carry_err_rule;
+    longint carry_err_released_at = -1;  // memory cycles
+    longint carry_err_next_read_at = -1;  // first read of the next job's own buffer
+    longint carry_err_next_carry_at = -1;
+    int carry_err_next_carry_reads = 0;  // carry reads of tile 0 before the error response
+    longint carry_err_at = -1;  // the failed write's address accepted
+    longint carry_err_resp_at = -1;  // its error response taken
+
+    task carry_err_release(int hold);
+      izs_job next = model.find_job(0, 0, CarryErrJob + 1);
+      bit [39:0] carry = model.mem_base + 40'(max_beams) * (40'd1 << 25);
+      if (!hold_taken[hold]) fail($sformatf("the last burst of job %0d's last tile was never read", CarryErrJob));
+      if (next == null) fail($sformatf("job %0d is not released at the release of the read", CarryErrJob + 1));
+      else next.cold_start = 1;
+      carry_err_rule = new();
+      carry_err_rule.is_read = 0;
+      carry_err_rule.lo = carry + 40'(CarryErrTrial << 8);
+      carry_err_rule.hi = carry_err_rule.lo + 255;
+      mem.rules.push_back(carry_err_rule);
+      carry_err_released_at = mem.cycle + 200;
+      release_hold(hold, carry_err_released_at);
+      fork
+        watch_carry_err();
+      join_none
+    endtask
+
+    function longint carry_err_next_start();
+      if (carry_err_next_read_at < 0) return carry_err_next_carry_at;
+      if (carry_err_next_carry_at < 0) return carry_err_next_read_at;
+      return carry_err_next_read_at < carry_err_next_carry_at ? carry_err_next_read_at :
+          carry_err_next_carry_at;
+    endfunction
+
+    task watch_carry_err_resp();
+      while (carry_err_resp_at < 0) begin
+        @(posedge sif.clk);
+        if (aif.bvalid === 1 && aif.bready === 1 && aif.bresp[1] === 1) begin
+          carry_err_resp_at = mem.cycle;
+          $display("[%0d] error response of the carry write of trial %0d taken", cycle, CarryErrTrial);
+        end
+      end
+    endtask
+
+    // Stamps the next job's first reads and the failed write in memory cycles, and holds the
+    // error response until the next job has started.
+    task watch_carry_err();
+      bit [39:0] carry = model.mem_base + 40'(max_beams) * (40'd1 << 25);
+      bit [39:0] own = model.mem_base + 40'((CarryErrJob + 1) % 4) * (40'd1 << 21);
+      izs_tb_burst seen[$];
+      izs_tb_burst failed;
+      fork
+        watch_carry_err_resp();
+      join_none
+      while (mem.cycle < carry_err_released_at + 400_000) begin
+        @(negedge sif.clk);
+        if (carry_err_at < 0 && carry_err_rule.hits > 0) begin
+          carry_err_at = mem.cycle;
+          $display("[%0d] carry write of trial %0d accepted, to be answered with SLVERR", cycle, CarryErrTrial);
+        end
+        if (failed == null)
+          foreach (mem.b_q[i])
+            if (mem.b_q[i].resp != 0 && mem.b_q[i].addr == carry_err_rule.lo) failed = mem.b_q[i];
+        if (failed != null && carry_err_resp_at < 0) begin
+          longint start = carry_err_next_start();
+          if ((start >= 0 && mem.cycle >= start + CarryErrAfterStart) || mem.cycle >= carry_err_at + CarryErrMaxHold)
+            failed.ready_at = mem.cycle;
+          else failed.ready_at = longint'(1) << 61;
+        end
+        if (mem.cycle < carry_err_released_at) continue;
+        foreach (mem.r_list[i]) begin
+          izs_tb_burst b = mem.r_list[i];
+          if (b.beat != 0 || seen.find_first_index(x) with (x == b) .size() != 0) continue;
+          seen.push_back(b);
+          if (seen.size() > 64) void'(seen.pop_front());
+          if (b.addr >= own && b.addr < own + (40'd1 << 16) && carry_err_next_read_at < 0) begin
+            carry_err_next_read_at = mem.cycle;
+            $display("[%0d] job %0d reads its own buffer", cycle, CarryErrJob + 1);
+          end
+          if (b.addr >= carry && b.addr < carry + 40'(32 << 8)) begin
+            if (carry_err_next_carry_at < 0) carry_err_next_carry_at = mem.cycle;
+            if (carry_err_resp_at < 0) carry_err_next_carry_reads++;
+          end
+        end
+        if (carry_err_resp_at >= 0 && carry_err_next_read_at >= 0) break;
+      end
+    endtask
+
+    task carry_err_late_test();
+      int hold = add_hold(CarryErrJob % 4, 31);
+      izs_tb_watch_pkg::trace = verbose;
+      fork
+        hold_reads();
+      join_none
+      for (longint f = 0; f < frames; f++) begin
+        if (f == (CarryErrJob + 2) * Block + 20) carry_err_release(hold);
+        quiet_frame(f, frame_cycles);
+      end
+    endtask
+
+    function void carry_err_late_checks();
+      izs_job next = model.find_job(0, 0, CarryErrJob + 1);
+      $display("  read released on memory cycle %0d, job %0d first read its buffer on %0d and a carry record of tile 0 on %0d (%0d carry reads before the error response), failed carry write accepted on %0d and answered on %0d",
+               carry_err_released_at, CarryErrJob + 1, carry_err_next_read_at, carry_err_next_carry_at,
+               carry_err_next_carry_reads, carry_err_at, carry_err_resp_at);
+      if (next != null && next.records.size() > 0)
+        $display("  model summary of job %0d: %s", CarryErrJob + 1, next.records[next.records.size()-1].show());
+      if (carry_err_rule == null || carry_err_rule.hits != 1)
+        fail($sformatf("the carry write of trial %0d was not answered with exactly one error", CarryErrTrial));
+      if (carry_err_next_read_at < 0) fail($sformatf("job %0d never read its own buffer", CarryErrJob + 1));
+      if (carry_err_resp_at < 0) fail("the error response was never taken");
+      else if (carry_err_next_start() < 0 || carry_err_resp_at <= carry_err_next_start())
+        fail($sformatf("the error response came before job %0d issued a read", CarryErrJob + 1));
+      if (carry_err_at >= 0 && carry_err_at > carry_err_released_at + 100_000)
+        fail("the failed carry write came more than 100,000 cycles after the release, not in job 3's last round");
+      if (next == null || !next.evaluated) fail($sformatf("job %0d was not reported", CarryErrJob + 1));
     endfunction

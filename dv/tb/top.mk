@@ -43,3 +43,8 @@ $(eval $(call sim_test,top_shed_queued,$(TB_F),tb_top,+TEST=shed_queued $(TOP_ST
 $(eval $(call sim_test,top_shed_fill,$(TB_F),tb_top,+TEST=shed_fill $(TOP_START)))
 $(eval $(call sim_test,top_kill_cold,$(TB_F),tb_top,+TEST=kill_cold $(TOP_START)))
 $(eval $(call sim_test,top_kill_drain,$(TB_F),tb_top,+TEST=kill_drain $(TOP_START)))
+
+# Write responses held across a reopen, and a carry write error after the next job started
+TESTS += top_bresp_hold top_carry_err_late
+$(eval $(call sim_test,top_bresp_hold,$(TB_F),tb_top,+TEST=bresp_hold $(TOP_START)))
+$(eval $(call sim_test,top_carry_err_late,$(TB_F),tb_top,+TEST=carry_err_late $(TOP_START)))

@@ -173,6 +173,13 @@ This tree is not a release: `make pnr` does not pass, and `make perf` and the RT
   last records queue ahead of the marked job's. The assertion that checks it is bound in the
   fetcher's unit testbench only, and no top-level test issues a carry read of the marked job
   before the mark (`top_kill_cold` marks it before any).
+- `top_carry_err_late` fails (design review R24). Job 3's last tile read is held until job 4
+  is queued, and job 3's carry write of trial 1,020 in its last round is answered with SLVERR
+  after job 4 has issued 16 carry reads. The specification makes job 4 start cold, but the
+  design runs it warm and leaves COLD clear (summary flags 01 against the model's 11, and
+  5 records against 2 with seed 1, 33 against 30 with seed 2). Job 5 runs warm in both the
+  design and the model, so no job starts cold because of the error. The memory model keeps the data of a
+  failed write, so job 4 read job 3's state. A memory that drops it would leave an older one.
 - A killed job's detrend rounds that stored before the kill notice still write their carry
   records. The next job of that stream starts cold and does not use them.
 - The scheduler tells the blocks of a buffer apart by block bits 3:2 and sheds a block whose
