@@ -7,7 +7,10 @@ same state, full queues, errors and resets in mid-operation, and a
 recomputation of the budgets. Each finding below names its failing case. The
 architecture carries every fix, and *Izmir-SPS architecture notes* and
 *Izmir-SPS interface specification* state the result. A second review of the
-revised architecture added the last six rows.
+revised architecture added rows R15 to R20. A third, of four changes made after
+the design was built (the STOP drain on unit emptiness, the hard-shed kill in the
+fetcher, buffer identity by block bits and the run of dropped slots in ingest),
+added rows R21 to R28, and four of those are not fixed yet.
 
 .. list-table::
    :header-rows: 1
@@ -182,3 +185,77 @@ revised architecture added the last six rows.
      - serious
      - The factor is sqrt(pi/2), 20534 in Q2.14.
      - ``make accuracy`` (robust sigma over the standard deviation of the noise, 0.992 to 0.995)
+   * - R21
+     - STOP is written in the first frame of block 4 while a read of job 0's
+       tile 10 is held. The OPEN of block 4 reaches the scheduler after
+       STOPPING is set, and the specification sheds nothing while
+       STOPPING, so job 0 could read block 4's sample at tile position 1,024.
+     - serious
+     - None was needed in the RTL, which hard-sheds at an open taken while
+       STOPPING as at any other time. The STOP paragraph of the specification
+       now says so.
+     - ``sched_stop_open``, ``top_stop_open`` (job 0 is shed and counted by a SHED summary during the drain)
+   * - R22
+     - The output is held from boundary n, released at STOP, and STOP comes
+       just before boundary n + 1. The soft shed lets 11,008 tiles queue, so
+       the drain takes 1.91 to 1.93 native block periods against the bound
+       of 1.5, which counts only the jobs that STOP releases.
+     - moderate
+     - None in the design. The specification keeps 1.5 periods when no job of
+       an earlier boundary is queued at STOP (1.40 to 1.42 periods at most)
+       and gives 2 periods after a backlog.
+     - ``top_stop_frame`` (drain with no backlog); the backlog case is not
+       tested
+   * - R23
+     - Write responses are held from the last burst of block 1 until the
+       writer has reopened slot 0 for block 4. The DONE of block 1 matches
+       its own slot, so job 1 is released and reads block 4 as its overlap.
+     - serious
+     - None was needed. The scheduler marks the overlap buffer of block m - 3
+       lost at the open of block m and sheds that block at its DONE.
+     - ``sched_reopen``, ``top_bresp_hold`` (with pass 0 off for blocks 2 and 3, since the writer
+       stops at 32 outstanding write responses and cannot reach the case as written)
+   * - R24
+     - A carry write of job m's last round fails after job m + 1 has started
+       warm. The successor can no longer start cold, and the late cold mark
+       covers kills only, so it can use a record a block old with no COLD.
+     - serious
+     - None yet. The successor starts once the predecessor's last tile command
+       is in the fetcher, and a later error makes only the job after it cold.
+       A per-trial cold marker from the failed write's response is the fix
+       proposed. Listed in the README known issues.
+     - ``top_carry_err_late`` (fails, listed in ``dv/known_issues.txt``)
+   * - R25
+     - BEAMS 48 on a 64-beam block and a run of dropped slots that begins at
+       beam 20. Every frame of the run walks beams 48 to 63, which count in
+       ``CNT_BAD_BEAM`` and raise FRAMING, though none arrived.
+     - moderate
+     - None yet. Listed in the README known issues.
+     - Not tested
+   * - R26
+     - BEAMS 8, a run of dropped slots with last beam 3, then a stray beam 20
+       and beam 4. The stray beam moves the run to 20, beam 4 begins a new
+       frame, and every sample index after it is one frame late.
+     - serious
+     - None was needed in the RTL for the case tested, which keeps the frames
+       sent and counts the stray beam in ``CNT_BAD_BEAM``. The specification's
+       text on the run has not been changed.
+     - ``top_drop_stray`` (beam 6 at ``BEAMS`` 4 on 8 beams)
+   * - R27
+     - STOP is written while a run of dropped slots waits in ingest's order.
+       STOP discards the run, so its drops never reach ``CNT_DROPPED`` and
+       DROP is not raised.
+     - moderate
+     - None yet. Counting drops from the arrival pulse would settle it. A run
+       of ``top_bresp_hold`` without the drop notices read 2,246 in
+       ``FRAME_LO`` after 4,296 frames sent, which this case would explain but
+       which was not checked. Listed in the README known issues.
+     - Not tested
+   * - R28
+     - BEAMS drops to 1 at frame 8,192 and returns to 2 at frame 9,216 with
+       passes 2 and 3 on. Pass-3 block 1 of beam 1 is closed by the removal
+       and opened again by the return, so the block gets two jobs and two
+       summaries.
+     - moderate
+     - None yet. Listed in the README known issues.
+     - Not tested

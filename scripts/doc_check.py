@@ -11,6 +11,7 @@ DEFS = "rtl/izs_defs.vh"
 REGS = "rtl/izs_regs.v"
 HEADER = "include/izs_regs.h"
 KNOWN = "dv/known_issues.txt"
+README = "README.md"
 COVER = "dv/coverage/izs_cover.sv"
 MAKE_FILES = ["Makefile", "dv/accuracy/accuracy.mk", "dv/perf/perf.mk", "dv/coverage/coverage.mk",
               "formal/formal.mk", "tools/flow.mk", "tools/pd.mk"]
@@ -446,11 +447,21 @@ def check_review(tests, formal):
     cover_points = set(re.findall(r"^\s*(c_\w+)\s*:", read(COVER), re.M))
     rows = find_table(list_tables(read(REVIEW)), "Izmir-SPS design review",
                       header=["#", "Failing case", "Severity", "Fix or reason for none", "Covered by"])
+    known_issues = read(README).split("## Known issues", 1)[-1]
     named = 0
+    open_rows = 0
     for row in rows:
         if len(row) != 5:
             fail(f"{REVIEW}: row not parsed: {row[:1]}")
             continue
+        # A fault not fixed yet may have no covering test, or a failing one, as long as the
+        # README's known issues name its row.
+        if row[3].startswith("None yet."):
+            open_rows += 1
+            if not re.search(rf"\b{re.escape(row[0])}\b", known_issues):
+                fail(f"{row[0]}: not fixed, and the known issues of {README} do not name it")
+            if row[4].strip() == "Not tested":
+                continue
         names = re.findall(r"``([^`]+)``", row[4])
         runs = [name for name in names if name.startswith("make ")]
         cases = [name for name in names if not name.startswith("make ") and re.fullmatch(r"[a-z][a-z0-9_]*", name)]
@@ -468,9 +479,9 @@ def check_review(tests, formal):
                     fail(f"{row[0]}: cover point {case} is not in {COVER}")
             elif case not in tests and case not in targets:
                 fail(f"{row[0]}: {case} is neither a test of make test-list nor a make target")
-            elif case in failing:
+            elif case in failing and not row[3].startswith("None yet."):
                 fail(f"{row[0]}: {case} is listed as failing in {KNOWN}")
-    print(f"doc-check: {len(rows)} review rows, {named} covering tests and runs checked")
+    print(f"doc-check: {len(rows)} review rows ({open_rows} not fixed yet), {named} covering tests and runs checked")
 
 
 def main():
