@@ -72,35 +72,61 @@ module izs_wdma_chk #(
       {m_axi_wdata, m_axi_wlast}
   ));
 
-  // W beats follow the AW order, so each burst's WLAST falls on its own length.
-  int aw_lens[$];
+  // W bursts pair with AW handshakes in order, and a burst may lead or trail its address. A burst
+  // whose address is known has WLAST checked at every beat, and one that finished first is
+  // checked against its length when the address arrives. A response needs both halves.
+  int aw_lens[$];  // addresses waiting for their data burst
+  int w_lens[$];  // data bursts that ended before their address
   int w_count;
-  int bursts_open;
+  int bursts_done;
+  int responses;
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_lens.delete();
+      w_lens.delete();
       w_count = 0;
-      bursts_open = 0;
+      bursts_done = 0;
+      responses = 0;
     end else begin
-      if (m_axi_awvalid && m_axi_awready) begin
-        aw_lens.push_back(int'(m_axi_awlen) + 1);
+      // RESPONSES
+      // Only bursts whose address and last beat were accepted in earlier cycles can be answered.
+      if (m_axi_bvalid && m_axi_bready) begin
+        responses++;
+        assert (responses <= bursts_done)
+        else $error("write response %0d with %0d bursts complete", responses, bursts_done);
       end
+
+      // ADDRESS
+      if (m_axi_awvalid && m_axi_awready) begin
+        if (w_lens.size() > 0) begin
+          assert (w_lens[0] == int'(m_axi_awlen) + 1)
+          else $error("WLAST at beat %0d of a %0d-beat burst", w_lens[0], int'(m_axi_awlen) + 1);
+          void'(w_lens.pop_front());
+          bursts_done++;
+        end else begin
+          assert (aw_lens.size() > 0 || w_count < int'(m_axi_awlen) + 1)
+          else $error("%0d beats without WLAST before the address of a %0d-beat burst", w_count,
+                      int'(m_axi_awlen) + 1);
+          aw_lens.push_back(int'(m_axi_awlen) + 1);
+        end
+      end
+
+      // DATA
       if (m_axi_wvalid && m_axi_wready) begin
         w_count++;
         if (aw_lens.size() > 0) begin
-          assert (m_axi_wlast == (w_count == aw_lens[0]))
-          else $error("WLAST at beat %0d of a %0d-beat burst", w_count, aw_lens[0]);
+          assert (m_axi_wlast == (w_count == aw_lens[0]) && w_count <= aw_lens[0])
+          else $error("WLAST %0d at beat %0d of a %0d-beat burst", m_axi_wlast, w_count, aw_lens[0]);
         end
         if (m_axi_wlast) begin
-          if (aw_lens.size() > 0) void'(aw_lens.pop_front());
+          if (aw_lens.size() > 0) begin
+            void'(aw_lens.pop_front());
+            bursts_done++;
+          end else begin
+            w_lens.push_back(w_count);
+          end
           w_count = 0;
-          bursts_open++;
         end
-      end
-      if (m_axi_bvalid && m_axi_bready) begin
-        assert (bursts_open > 0)
-        else $error("write response with no burst outstanding");
-        bursts_open--;
       end
     end
   end
