@@ -6,7 +6,7 @@ TESTS += top_model_selftest top_axi_mem_selftest top_pass0 top_beams top_wideban
   top_framing top_storm top_reconfig top_linerate top_stall top_lost_end top_sum_fullscale \
   top_pending_write top_cfg_change top_counters top_edge256 \
   top_meet_stop top_stop_edge top_commit_edge top_spike top_mem_errors top_shed_queued top_shed_fill top_kill_cold top_kill_drain
-TESTS += top_desc_loss top_stop_frame top_stop_shed top_stop_held top_kill_half
+TESTS += top_desc_loss top_stop_frame top_stop_shed top_stop_held top_kill_half top_zdm
 QUICK_TESTS += top_model_selftest top_axi_mem_selftest top_pass0 top_beams
 
 $(eval $(call sim_test,top_model_selftest,dv/model/izs_model_selftest.f,izs_model_selftest,))
@@ -18,6 +18,7 @@ $(eval $(call sim_test,top_masked,$(TB_F),tb_top,+TEST=masked $(TOP_START)))
 $(eval $(call sim_test,top_reset,$(TB_F),tb_top,+TEST=reset $(TOP_START)))
 $(eval $(call sim_test,top_slverr,$(TB_F),tb_top,+TEST=slverr $(TOP_START)))
 $(eval $(call sim_test,top_decimated,$(TB_F),tb_top,+TEST=decimated $(TOP_START)))
+$(eval $(call sim_test,top_zdm,$(TB_F),tb_top,+TEST=zdm $(TOP_START)))
 $(eval $(call sim_test,top_framing,$(TB_F),tb_top,+TEST=framing $(TOP_START)))
 $(eval $(call sim_test,top_storm,$(TB_F),tb_top,+TEST=storm $(TOP_START)))
 $(eval $(call sim_test,top_reconfig,$(TB_F),tb_top,+TEST=reconfig $(TOP_START)))
