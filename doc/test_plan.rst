@@ -49,7 +49,8 @@ Unit tests
      - length faults, frame tracking and dead fill, FIFO full, mask,
        zero-DM against the reciprocal table (n = 0, 1, 768, clamp at 0 and
        255), monotonic remap in both directions with broken entries, row
-       saturation at 1,023, boundary activation in processing order
+       saturation at 1,023, boundary activation in processing order, runs
+       of dropped slots up to the limit of 65,536
    * - scrunch
      - phases of every beam and pass, average and sum modes, straddling
        samples across native blocks, data starts and close tokens
@@ -134,8 +135,11 @@ Top-level directed tests
        frame across a frame start and returns the old count, then the new
        one, with ``FRAME_HI`` zero. A mask change activates at frame 1,024,
        which puts a configuration start at position 512 of pass-1 block 0,
-       so the job of pass-1 block 1 starts in its previous block. STOP is
-       written with a second COMMIT pending, RUN, STOP and COMMIT follow
+       so the job of pass-1 block 1 starts in its previous block. A
+       threshold change activates at frame 2,048, and a ``SNR_THR`` write
+       completes on its activation edge, timed by the activation at frame
+       1,024. It must end in PSLVERR and change nothing. STOP is
+       written with a third COMMIT pending, RUN, STOP and COMMIT follow
        while STOPPING, and the COMMIT activates at the end of the drain.
        Records are bit-exact.
    * - COMMIT on a boundary edge (``top_commit_edge``)
@@ -209,21 +213,24 @@ counters and ``IRQ_STATUS`` at the end.
    * - ``top_kill_half``
      - Block 0's jobs finish, then the output is held from frame 1,524 until
        40 frames before block 4, so block 1's jobs are still running when
-       block 4 opens. The read latency is 4,000 cycles around that frame.
-       The job holding slot 0 is killed with reads outstanding, and the
-       writer writes that buffer before they return (counted at the memory
-       port, at least once). No record, no later job and no level-1 word may
+       block 4 opens. From the release on, the memory holds every read of a
+       slot-0 buffer until the writer's first burst to that buffer, so the
+       job holding slot 0 is killed with reads outstanding and the writer
+       writes that buffer before they return, whichever beam's job runs
+       (counted at the memory port, at least once). No record, no later job and no level-1 word may
        differ from the model, which searches nothing of the shed jobs and
        starts the next job of each beam cold.
 
 Nothing at the ports shows which spectrum was dropped, because
 ``s_axis_spec_tready`` stays high and the rate at which ingest empties its
-FIFO is internal. A probe bound to ingest therefore counts its drop events,
-and the testbench gives each event to the spectrum whose beats or following
-window it falls in (32 cycles, or 1,000 cycles from the start of the stall
-to 8 frames after it). The model then dead-fills that slot. More than one
-event for a spectrum, an event outside every window, or a total that differs
-from ``CNT_DROPPED`` fails the test.
+FIFO is internal. A probe bound to ingest therefore counts a pulse that
+ingest raises within two cycles of the first beat of each spectrum it
+drops, and the testbench gives each pulse to the spectrum whose beats it
+falls in. The model then dead-fills that slot. The probe also counts the
+drop events, which for a run of dropped slots come only when the run is
+processed. More than one pulse for a spectrum, a drop event with no
+dropped spectrum waiting for it, or a total of events that differs from
+the model's count or from ``CNT_DROPPED`` fails the test.
 
 The STOP tests read ``STATUS`` and ``IRQ_STATUS`` in turn from STOP until
 STOPPING clears. Each read is dated by clock edge, as is every record

@@ -76,7 +76,7 @@ module izs_regs #(
 
   localparam CNT_W = 32;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
-  localparam [`IZS_BEAM_CNT_W-1:0] BEAMS_LIMIT = MAX_BEAMS;
+  localparam [31:0] BEAMS_LIMIT = MAX_BEAMS;
   localparam [11:0] MASK_WORDS = 24 * MAX_BEAMS;
   localparam [9:0] REMAP_WORDS = `IZS_CHANNELS;
   localparam [7:0] CTRL_LEVEL_RESET = 8'h80;
@@ -115,6 +115,7 @@ module izs_regs #(
   reg [`IZS_IRQ_BITS-1:0] irq_enable_reg;
   reg [`IZS_IRQ_BITS-1:0] irq_status_reg;
   reg irq_reg;
+  reg [15:0] frame_hi_reg;  // frame count bits 47:32 at the last FRAME_LO read
 
   // COMMAND STATE
   reg running_reg;
@@ -204,7 +205,7 @@ module izs_regs #(
         6'h02: begin
           read_value   = {{(32 - `IZS_BEAM_CNT_W) {1'b0}}, sh_beams_reg};
           shadow_write = 1'b1;
-          access_error = s_apb_pwrite && s_apb_pwdata[`IZS_BEAM_CNT_W-1:0] > BEAMS_LIMIT;
+          access_error = s_apb_pwrite && s_apb_pwdata > BEAMS_LIMIT;
         end
         6'h03: begin
           read_value   = {{(32 - `IZS_PASSES) {1'b0}}, sh_pass_en_reg};
@@ -241,7 +242,7 @@ module izs_regs #(
           access_error = s_apb_pwrite;
         end
         6'h0D: begin
-          read_value   = {16'h0, ing_frame[47:32]};
+          read_value   = {16'h0, frame_hi_reg};
           access_error = s_apb_pwrite;
         end
         default: access_error = 1'b1;
@@ -267,6 +268,7 @@ module izs_regs #(
   wire wr_pass_en = plain_write && !pending_reg && reg_word == 6'h03;
   wire wr_snr_thr = plain_write && !pending_reg && reg_word == 6'h04;
   wire wr_irq_status = plain_write && reg_word == 6'h0A;
+  wire rd_frame_lo = start && !s_apb_pwrite && in_regs && reg_word == 6'h0C;
   // A COMMIT starts one cycle before its PREADY, so one that completes on the boundary cycle
   // is already pending there. It must wait for the next boundary, as the APB master sees it.
   wire activate = pending_reg && ((ing_boundary && !commit_ending_reg) || !running_reg);
@@ -338,6 +340,15 @@ module izs_regs #(
     end
   end
 
+  // FRAME CAPTURE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_hi_reg <= 16'h0;
+    end else if (rd_frame_lo) begin
+      frame_hi_reg <= ing_frame[47:32];
+    end
+  end
+
   // WRITTEN FLAGS
   reg [`IZS_BEAM_W-1:0] mask_beam;
   integer beam;
@@ -400,7 +411,7 @@ module izs_regs #(
       chg_dec_reg <= 3'b000;
       mem_base_reg <= {`IZS_ADDR_W{1'b0}};
     end else begin
-      run_req_reg  <= cmd_run;
+      run_req_reg <= cmd_run;
       stop_req_reg <= cmd_stop;
       activate_reg <= activate;
       commit_ending_reg <= cmd_commit;

@@ -2,8 +2,8 @@
     // Spectra lost inside ingest, STOP drains and a kill with reads outstanding. This file is
     // included in the body of izs_tb_env.
 
-    // Cycles after TLAST in which a drop event is taken, outside and around a write stall. A
-    // drop inside ingest may be known long after the spectrum's last beat.
+    // Cycles waited after TLAST, outside and around a write stall. A drop is tied to its
+    // spectrum on arrival, and the waits only pace the input.
     localparam int DropWindow = 32;
     localparam int LossWindow = 1000;
     localparam int DrainSlack = 2;  // cycles a status bit may trail the last record
@@ -14,9 +14,7 @@
     int lose_frames = 0;
     int hold_from = -1;  // frames in which the output is held
     int hold_until = -1;
-    int slow_from = -1;  // frames with a long read latency
-    int slow_to = -1;
-    int slow_latency = 0;
+    int reopen_hold_from = -1;  // frame from which reads of slot 0 wait for its next write
     int stop_hold = 0;  // cycles the output stays held after STOP
     int stop_write_hold = 0;  // cycles the memory write channel stays held after STOP
     int group_hold = 0;  // cycles the output is held after each group once released
@@ -33,7 +31,6 @@
     int drop_offset_min = 1 << 30;
     int drop_offset_max = -1;
     int spectra_lost = 0;
-    bit drop_window = 0;  // a spectrum is waiting for its drop event
     int drops_outside = 0;
     longint first_lost_frame = -1;
     longint last_lost_frame = -1;
@@ -80,14 +77,14 @@
           stop_write_hold = 20_000;
         end
         // Block 0's jobs finish, block 1's wait at the output, and the one running when block 4
-        // opens is killed, since it still holds slot 0.
+        // opens is killed, since it still holds slot 0. Reads of slot 0 issued after the output
+        // is released wait in memory until the writer's first burst of block 4 to the same
+        // buffer, so the write meets them whichever beam's job runs then.
         "kill_half": begin
           frames = 4400;
           hold_from = Block + 500;
           hold_until = 4 * Block - 40;
-          slow_from = 4 * Block - 8;
-          slow_to = 4 * Block + 16;
-          slow_latency = 4000;
+          reopen_hold_from = 4 * Block - 40;
           allow_shed = 1;
         end
         default: ;
@@ -117,9 +114,11 @@
         end
         if (drop_events != drop_seen) begin
           int offset = int'(ctl_cycle - last_first_beat);
-          if (!drop_window) drops_outside += drop_events - drop_seen;
+          int owed = drop_arrivals - drop_seen;  // spectra dropped on arrival with no event yet
+          int unowed = drop_events - drop_seen - (owed > 0 ? owed : 0);
+          if (unowed > 0) drops_outside += unowed;
           if (verbose) $display("[%0d] drop event %0d cycles after the first beat%s", cycle, offset,
-                                drop_window ? "" : ", outside every window");
+                                unowed > 0 ? ", with no dropped spectrum waiting" : "");
           drop_seen = drop_events;
           if (offset < drop_offset_min) drop_offset_min = offset;
           if (offset > drop_offset_max) drop_offset_max = offset;
@@ -142,20 +141,17 @@
             sink.hold = 0;
           end
         join_none
-      if (slow_from >= 0)
+      if (reopen_hold_from >= 0)
         fork
           begin
-            int latency = mem.latency;
-            wait (model.frame >= slow_from);
-            mem.latency = slow_latency;
+            wait (model.frame >= reopen_hold_from);
+            for (int b = 0; b < beams; b++) mem.hold_buffers.push_back(16 * b);
             if (verbose) begin
               wait (model.frame >= 4 * Block);
               foreach (mem.r_list[i])
-                $display("[%0d] frame %0d: read outstanding at buffer %0d", cycle, model.frame,
-                         (mem.r_list[i].addr - model.mem_base) >> 21);
+                $display("[%0d] frame %0d: read outstanding at buffer %0d%s", cycle, model.frame,
+                         mem.buffer_of(mem.r_list[i].addr), mem.r_list[i].held ? ", held" : "");
             end
-            wait (model.frame >= slow_to);
-            mem.latency = latency;
           end
         join_none
       case (test)
@@ -190,9 +186,10 @@
     endtask
 
     // SPECTRA LOST INSIDE INGEST
-    // Nothing at the ports shows a drop, since TREADY stays high, so the drop events of ingest
-    // are counted by a bound probe and each is given to the spectrum in whose beats or
-    // following window it falls.
+    // Nothing at the ports shows a drop, since TREADY stays high. A bound probe counts the
+    // spectra that ingest drops on arrival, and each is given to the spectrum in whose beats it
+    // falls. The drop events of a run come only when the run is replayed, so they are counted
+    // apart and checked against the model at the end.
     task lossy_traffic(int count);
       longint start = cycle;
       for (int f = 0; f < count; f++) begin
@@ -202,17 +199,15 @@
         if (f == lose_from + lose_frames) mem.hold_write = 0;
         for (int b = 0; b < beams; b++) begin
           byte unsigned data[Channels];
-          int drops_at_start = drop_events;
+          int drops_at_start = drop_arrivals;
           int lost;
           gen.spectrum(b, t, data);
           mark_beat = 1;
-          drop_window = 1;
           source.send(b, SpecBeats, data);
           repeat (f >= lose_from && f < lose_from + lose_frames + 8 ? LossWindow : DropWindow)
             @(posedge sif.clk);
-          lost = drop_events - drops_at_start;
-          if (lost > 1) fail($sformatf("%0d drop events within spectrum %0d of beam %0d", lost, t, b));
-          drop_window = 0;
+          lost = drop_arrivals - drops_at_start;
+          if (lost > 1) fail($sformatf("%0d drops on arrival within spectrum %0d of beam %0d", lost, t, b));
           model.spectrum(b, SpecBeats, data, lost != 0);
           if (lost != 0) begin
             spectra_lost++;
@@ -352,8 +347,8 @@
           if (sb.shed_summaries == shed_summaries_at_stop) fail("no SHED summary waited at STOP");
         end
         "kill_half": begin
-          $display("  buffer writes meeting outstanding reads of the same buffer %0d, SHED summaries %0d",
-                   mem.buffer_meetings, sb.shed_summaries);
+          $display("  buffer writes meeting outstanding reads of the same buffer %0d, reads held for a write %0d, SHED summaries %0d",
+                   mem.buffer_meetings, mem.held_reads, sb.shed_summaries);
           if (mem.buffer_meetings == 0) fail("no buffer was written while reads of it were outstanding");
           if (sb.shed_summaries == 0) fail("no job was shed");
         end

@@ -102,7 +102,7 @@ timing changes) and were not run again on this tree.
 | back-end cycles per round of 1,024 samples | `make test` (`back_rate`) | none | 1,181.5 |
 | proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 676 s inside `.ci/run` |
 | mutants | `make mutants` | 30, at most 2 waived | 30 drawn, 28 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 173 s inside `.ci/run` |
-| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.7% of lines and 99.2% of branches (97.4% and 96.3% before the exclusions in `dv/coverage/exclusions.txt`); 82 of the test plan's 83 cover points met, 1 listed as unmet; the step failed inside `.ci/run` on `rdma_kill_random` and `top_kill_half` under Verilator and on that unmet point; `top_kill_half` and the point are listed as known issues, and `rdma_kill_random` failed on a race in its testbench, now removed, and passes in its coverage build since |
+| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.7% of lines and 99.2% of branches (97.4% and 96.3% before the exclusions in `dv/coverage/exclusions.txt`); 82 of the test plan's 83 cover points met; the step failed inside `.ci/run` on `rdma_kill_random` and `top_kill_half` under Verilator and on the unmet point `c_meet_shadow_write_at_activation`; since then `rdma_kill_random` lost a race in its testbench, `top_kill_half` holds its reads deterministically and `top_meet_stop` meets that point, each passing once under the coverage rules (`make cov-run-rdma_kill_random cov-run-top_kill_half cov-run-top_meet_stop`) |
 | CI run time | `.ci/run` | about half an hour | 60 minutes on a clean clone with an empty HOME (8 cores): lint 26 s, test 779 s, elab 3 s, mutants 173 s and formal 676 s beside coverage 3,591 s |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | 993,825 cells, 240,324 registers, 1,364 macros, 2.90 mm^2; setup met with 62 ps to spare on the layout estimate; no RAM over 4,096 bits in flops |
 | layout unit by unit | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | `izs_tree2` (64 beams, earlier RTL) routed with 0 DRC, slack +104.7/+39.0 ps at WC and +796.8/+10.3 ps at BC, proved equal; `izs_scrunch` best run misses one slew limit; `izs_ingest` (8 beams) routed clean but its equivalence check gave no answer; six blocks of an earlier RTL routed clean; `izs_tree1`, `izs_detrend`, `izs_boxcar` and `izs_cand` not laid out; see `doc/physical.rst` |
@@ -145,17 +145,28 @@ This tree is not a release: `make pnr` does not pass, and `make perf` and the RT
 - No top-level test has run on a netlist of `izs_top`. The netlist at 8 beams (818,558 cells,
   units kept as modules) was synthesized, and the simulator was stopped for memory while it
   built it (`make pd-top-test-synth pd-top-test`).
-- `top_desc_loss` fails. Its stall makes ingest drop 218 spectra, and `FRAME_LO` and
-  `CNT_MISSING` equal the model's, so every beam kept its time base. The test learns which
-  spectra were dropped by giving each drop event to the spectrum that arrived just before it,
-  while ingest raises the event of a spectrum kept in a run of dropped slots when the run is
-  processed, up to a thousand cycles later. The model then dead-fills the wrong slots (beam 0,
-  sample 605 is zero in memory and data in the model) and counts 65 drops. No port shows which
-  spectrum was dropped, so the test needs another way to learn it.
+- `top_desc_loss` fails on the testbench's boxcar sweep check alone. Its stall makes ingest
+  drop 218 spectra, and the test now learns each drop on arrival from a pulse inside ingest,
+  so the model dead-fills the same slots, its drop count equals `CNT_DROPPED` and every level-1
+  word, level-2 sample and record matches. The sweep check then fails 48 candidates. The 30
+  it prints are width-256 candidates of block 2 of both beams (tile positions 1,055 to 1,151,
+  trials 864 to 1,022) whose boxcar begins in block 1. The specification lets a boxcar run
+  continue across jobs through the carry (Boxcars and threshold), but the check takes every
+  sample of the boxcar to lie in the job's own block. With the check limited to the samples
+  of the job's own block the test passed with no error, on a copy of the tree that was not
+  committed.
 - Ingest keeps the slots of spectra dropped while its order is full as one run of slots
   (see the specification, Input and framing). A dropped spectrum whose beam lies above the
-  run's top beam, or that arrives when the run holds 65,536 slots, gets no place, so a frame
-  it would have begun merges with the one before. The 65,536-slot limit was not tested.
+  run's top beam, or whose slots would take the run past 65,536, gets no place, so a frame
+  it would have begun merges with the one before. `ingest_run_limit` fills a run to exactly
+  65,536 slots, with one spectrum refused on the way, and replays it.
+- The top-level model gives every dropped spectrum a slot of its own, counts the beams
+  skipped before it in `CNT_MISSING` and counts a dropped spectrum of a beam at or above
+  `BEAMS` in `CNT_DROPPED`. The specification counts a beam skipped inside a run in
+  `CNT_DROPPED`, a dropped spectrum whose beam proves bad in `CNT_BAD_BEAM`, and gives no slot
+  to a spectrum the run cannot take. The two agree for a stream in beam order with every beam
+  present, which is all that `top_desc_loss` sends. The ingest unit bench models the run as
+  specified.
 - When a kill finds the next job of its stream started, that job is marked cold, and the
   fetcher turns every carry record of it into a cold marker, those read before the mark
   included (`rdma_cold`, `sched_kill_succ`). This is in time only because the killed job's
@@ -173,18 +184,9 @@ This tree is not a release: `make pnr` does not pass, and `make perf` and the RT
   summary is all that waits at STOP, because a job group always follows it.
 - Mutant M16 is waived on an argument from the code. An eqy run on a copy did not prove it,
   because the change is only to a reset value and eqy compares registers from any state.
-- `top_kill_half` passes in the simulator but fails under Verilator in `make coverage`,
-  because its run did not reach a buffer write while reads of it were outstanding, which the
-  test requires.
-- The cover point `c_meet_shadow_write_at_activation` was met before the last RTL changes and
-  is unmet in the last coverage run (`dv/coverage/known_unmet.txt`). Its cause has not been
-  found.
 - `.ci/run` takes 60 minutes against the aim of about half an hour. Coverage decides its
   length, because every top-level test also runs under Verilator with coverage (1 to 16
   minutes each), and its builds take about 13 minutes. See `dv/coverage/README.rst`.
-- When only a bound assertion fails, the top-level testbench still prints `TEST PASSED`. The
-  make target fails on the simulator's exit status, so no result is wrong, but the log line
-  misleads.
 - The back end spends 1,181.5 cycles per round of 1,024 samples, because carry loads and
   stores do not overlap the run.
 - Samples of the old configuration in the block where a row-content change lands are not
