@@ -104,6 +104,9 @@ Top-level directed tests
      - One beam with every channel masked gives summaries only, no STORM.
    * - Wide-band remap
      - Up to four channels per row at mean 128, bit-exact.
+   * - Zero-DM (``top_zdm``)
+     - Zero-DM subtraction on, bit-exact level-1 words, level-2 series and
+       records.
    * - Start after RUN
      - Eight beams with noise, first blocks of every pass partial, no
        candidate from the no-data range.
