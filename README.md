@@ -82,16 +82,17 @@ inputs from elsewhere in `dv/tests/fixtures/`.
 ## Results
 
 Each figure names the make target that measured it. The targets of the requirements are
-quoted as they stand; a missed one is also in the known issues. The `make perf` figures were
-measured on an earlier RTL (before the STOP drain, kill, ring identity, ingest drop and
-timing changes) and were not run again on this tree.
+quoted as they stand, and a missed one is also in the known issues. Figures marked with a
+commit were measured on the RTL of that commit. Commit `d241bcf` differs from this tree in the
+fetcher's late cold marks, the register fixes (the whole `BEAMS` word, the `FRAME_HI` capture)
+and ingest's arrival drop pulse.
 
 | figure | target | requirement | measured |
 |---|---|---|---|
-| dropped spectra and shed passes over two native blocks at 64 beams, all passes, 400-cycle memory latency, random backpressure | `make perf` | no dropped spectrum, no shed pass | 0 dropped, 0 shed (native blocks 1 and 2 of a 4,097-frame run; passes 1 to 3 enter only through their first, partial blocks), earlier RTL |
-| utilization at that load | `make perf` | reported | tree1 49.6%, tree2 46.9%, back end 37.4%, AXI write 0.211 and read 0.236 beats per cycle (0.332 while the measured jobs run), 32 reads outstanding at most, earlier RTL |
-| candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | at most 0.636 block periods over the 240 measured jobs, 0.640 over all 360 jobs of the run, earlier RTL |
-| pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | 84.9% (214 of 252: 28 of each width, 63 per pass, all scored on the reference model, none on the RTL in the last run); width 1 0%, width 2 64.3%, widths 4 to 256 100%; per pass 85.7%, 84.1%, 85.7%, 84.1% |
+| dropped spectra and shed passes over two native blocks at 64 beams, all passes, 400-cycle memory latency, random backpressure | `make perf` | no dropped spectrum, no shed pass | not measured on this RTL: every start on `d241bcf` ended in a simulator internal fault before native block 1 was complete, and native block 0 (warm-up) had 0 dropped and 0 shed; on an earlier RTL 0 dropped and 0 shed (native blocks 1 and 2 of a 4,097-frame run; passes 1 to 3 enter only through their first, partial blocks) |
+| utilization at that load | `make perf` | reported | on an earlier RTL: tree1 49.6%, tree2 46.9%, back end 37.4%, AXI write 0.211 and read 0.236 beats per cycle (0.332 while the measured jobs run), 32 reads outstanding at most; native block 0 of `d241bcf`: tree1 49.6%, AXI write 0.186 |
+| candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | on an earlier RTL: at most 0.636 block periods over the 240 measured jobs, 0.640 over all 360 jobs of the run; not measured on this RTL |
+| pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | 84.9% (214 of 252: 28 of each width, 63 per pass, all scored on the reference model of `d241bcf`, none on the RTL); width 1 0%, width 2 64.3%, widths 4 to 256 100%; per pass 85.7%, 84.1%, 85.7%, 84.1% |
 | reported S/N over NumPy's S/N (median per width) | `make accuracy` | within 20% | 0.848 (width 2), 0.900 (4), 0.999 (8), 1.016 (16), 1.034 (32), 1.050 (64), 1.059 (128), 1.089 (256); every found pulse between 0.803 and 1.186 |
 | width-1 S/N kept by the tree over the 1,024 pass-0 trials | `make accuracy-narrow` | none | mean 0.693 of brute force (0.618 to 1.000, under 0.8 at 97.3% of trials); mean 0.796 of exact per-row delays |
 | baseline within 0.1 sigma of SciPy's median filter over the equivalent window, after the 4,000-sample warm-up | `make accuracy` | 99% of samples | reference model's level-2 series pooled by pass: 99.26% (pass 0), 99.04% (1), 98.86% (2), 99.15% (3); 19 of 64 (run, beam, pass) groups under 99% (lowest 90.35%); the specified algorithm in NumPy on white noise 99.67% and 99.77%, 97.59% on a 3-sigma sine drift |
@@ -100,28 +101,39 @@ timing changes) and were not run again on this tree.
 | level-2 cycles per tile | `make test` (`tree2_stream`) | about 5,120 plus fill | 5,136 compute, 5,656 tile period at full fill and drain rate |
 | reads in flight and fill rate | `make test` (`rdma_basic`) | 32 | 32 reads, 0.931 fill beats per cycle at 400-cycle latency |
 | back-end cycles per round of 1,024 samples | `make test` (`back_rate`) | none | 1,181.5 |
-| proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 676 s inside `.ci/run` |
-| mutants | `make mutants` | 30, at most 2 waived | 30 drawn, 28 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 173 s inside `.ci/run` |
-| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.7% of lines and 99.2% of branches (97.4% and 96.3% before the exclusions in `dv/coverage/exclusions.txt`); 82 of the test plan's 83 cover points met; the step failed inside `.ci/run` on `rdma_kill_random` and `top_kill_half` under Verilator and on the unmet point `c_meet_shadow_write_at_activation`; since then `rdma_kill_random` lost a race in its testbench, `top_kill_half` holds its reads deterministically and `top_meet_stop` meets that point, each passing once under the coverage rules (`make cov-run-rdma_kill_random cov-run-top_kill_half cov-run-top_meet_stop`) |
-| CI run time | `.ci/run` | about half an hour | 60 minutes on a clean clone with an empty HOME (8 cores): lint 26 s, test 779 s, elab 3 s, mutants 173 s and formal 676 s beside coverage 3,591 s |
+| proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 676 s inside `.ci/run` (previous tree) |
+| mutants | `make mutants` | 30, at most 2 waived | 30 drawn, 28 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 173 s inside `.ci/run` (previous tree) |
+| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.7% of lines and 99.2% of branches (97.4% and 96.3% before the exclusions in `dv/coverage/exclusions.txt`), 82 of the test plan's 83 cover points met, in the last whole run on the previous tree |
+| CI run time | `.ci/run` | about half an hour | 60 minutes on a clean clone with an empty HOME (8 cores) for the previous tree; estimated at 40 to 42 minutes after the changes to the coverage run order, job count and builds (see `dv/coverage/README.rst`) |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | 993,825 cells, 240,324 registers, 1,364 macros, 2.90 mm^2; setup met with 62 ps to spare on the layout estimate; no RAM over 4,096 bits in flops |
-| layout unit by unit | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | `izs_tree2` (64 beams, earlier RTL) routed with 0 DRC, slack +104.7/+39.0 ps at WC and +796.8/+10.3 ps at BC, proved equal; `izs_scrunch` best run misses one slew limit; `izs_ingest` (8 beams) routed clean but its equivalence check gave no answer; six blocks of an earlier RTL routed clean; `izs_tree1`, `izs_detrend`, `izs_boxcar` and `izs_cand` not laid out; see `doc/physical.rst` |
+| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | on `d241bcf`: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_rdma`, `izs_sched` (8), `izs_wdma` (8), `izs_detrend`, `izs_boxcar` and `izs_cand` (8) meet every check, each in one run of the steps of `make pnr`; `izs_ingest` (8) meets every layout check but its equivalence check gave no answer in 3,600 s; `izs_tree1` (8, 261,368 cells) misses one slew limit by 1.1 ps at WC and its equivalence check gave no answer in 1,200 s; `izs_tree2` was stopped by its 5,400 s limit in detailed routing (on `66b450f` it met every check, +104.7/+39.0 ps at WC, +796.8/+10.3 ps at BC); `izs_scrunch` (`66b450f`) best run misses one slew limit by 4.9 ps; no top-level test has run to its end on the netlist |
 
 ## Known issues
 
-Each line is a missed target, a failing test kept in the suite, or a feature not yet built.
-This tree is not a release: `make pnr` does not pass, and `make perf` and the RTL share of
-`make accuracy` were not run on it.
+Each line is a missed target, a failing test kept in the suite, a departure from the
+specification or the requirements, or a feature not yet built. This tree is not a release:
+two data corruption faults are known (the first two lines), `make pnr` does not pass, and
+`make perf` did not finish on this RTL.
 
+- A carry write error of a job that returns after the next job of its (beam, pass) has started
+  is not seen by that next job, which reads the failed record warm and runs without COLD; the
+  job after it is made cold instead (design review R24). `top_carry_err_late` fails on this
+  and stays in the suite (`dv/known_issues.txt`). A per-trial cold marker, set by the fetcher
+  when the write's response is an error, is the fix proposed.
+- The fetcher has no input from the write side. A carry record is read only after its write's
+  response because about one job of tiles separates the two accesses, not because anything
+  interlocks them, so a long stall of the write response channel could let a job read a
+  carry record before its write has landed. No test holds write responses that long while the
+  next job of that stream runs.
 - Pulse recovery is 84.9% against 95% (`make accuracy`, 252 pulses, all scored on the
   reference model). All 28 width-1 pulses and 10 of 28 width-2 pulses are missed, 37 of the
   38 misses with no candidate at all. The tree keeps 0.693 of a width-1 pulse's brute-force
   S/N on average, which reaches 8.0 at only 2.7% of pass-0 trials (`make accuracy-narrow`,
   design review R12). Delay correction inside each subband is later work.
-- The RTL share of `make accuracy` (`ACC_RTL_RUNS=p0_0`) did not finish in the last run. The
-  simulator hit an internal fault near frame 7,168 on a loaded machine, restarted from time 0
-  much slower, and was stopped. RTL and model records were identical (213 of 213) on the
-  earlier 2-beam pass-0 stimulus.
+- The RTL share of `make accuracy` (`ACC_RTL_RUNS=p0_0`) did not finish on `d241bcf`. Four
+  starts each ended in the simulator's internal fault and restart on a machine short of
+  memory, the furthest after frame 25,600 of 36,864. RTL and model records were identical
+  (213 of 213) on an earlier 2-beam pass-0 stimulus.
 - The baseline misses 99% for pass 2 pooled (98.86%), for 19 of 64 (run, beam, pass) groups,
   and on a 3-sigma sine drift (97.59%), all in `make accuracy`. The NumPy version of the
   specified algorithm gives the same figures on the same series, so this is the scatter of the
@@ -129,73 +141,92 @@ This tree is not a release: `make pnr` does not pass, and `make perf` and the RT
   ACC_TWIN_RUN=p2_0`), not a departure of the design (R11).
 - A wide pulse at S/N 10 gives survivors over hundreds of trials, which fill the 32-record cap
   of its job (STORM) and can hide another pulse in the same job (`make accuracy`).
-- `make perf` was not run on this tree. Its figures above are those of an earlier RTL, and
-  that run measured passes 1 to 3 only through their first blocks; a steady state of pass 3
-  needs about nine native blocks of input, which was not run.
+- `make perf` did not finish on `d241bcf`: four starts each ended in the simulator's internal
+  fault, the furthest after frame 1,088. Its figures above come from an earlier RTL, and that
+  run measured passes 1 to 3 only through their first blocks; a steady state of pass 3 needs
+  about nine native blocks of input, which was not run.
+- `make perf` sends no STOP, so the STOP drain at full load is not measured there.
 - A decimated level-1 tree takes 128 cycles back to back against about 96 in the plan,
-  because rows arrive 8 per cycle. At 64 beams tree1 was 49.6% busy (`make perf`), so the
-  budget holds.
-- `make pnr` does not pass. `izs_tree2` was routed only by restarting detailed routing from the
-  saved global route after the run hit its time limit, and on the RTL before its sub-bank
-  select change. `izs_scrunch` misses after two runs (one slew violation of 4.9 ps at WC, or
-  a BC hold miss of 9.0 ps with the slew margin). The equivalence check of `izs_ingest` gave no
-  answer in 1,200 s. `izs_tree1`, `izs_detrend`, `izs_boxcar` and `izs_cand` have not been laid
-  out, the six blocks laid out earlier have not been run again on this RTL, and the whole
-  `izs_top` has not been laid out.
-- No top-level test has run on a netlist of `izs_top`. The netlist at 8 beams (818,558 cells,
-  units kept as modules) was synthesized, and the simulator was stopped for memory while it
-  built it (`make pd-top-test-synth pd-top-test`).
+  because rows arrive 8 per cycle. At 64 beams tree1 was 49.6% busy (`make perf`, earlier
+  RTL), so the budget holds.
+- `make pnr` does not pass, and no block has passed inside one call of it. `izs_tree2` was
+  stopped by its 5,400 s limit in detailed routing on the present RTL, on a machine loaded to
+  25 to 45 on 8 cores. `izs_tree1` misses one slew limit by 1.1 ps at WC, its equivalence check gave no answer in 1,200 s, and its
+  detailed routing was restarted from the saved global route after the out-of-memory handler
+  stopped the first run; no second run with other settings was made. `izs_scrunch` misses after
+  two runs (one slew violation of 4.9 ps at WC, or a BC hold miss of 9.0 ps with the slew
+  margin). The equivalence check of `izs_ingest` gave no answer after 1,200 s and after
+  3,600 s with the reset named. The whole `izs_top` has not been laid out. See
+  `doc/physical.rst`.
+- No top-level test has run to its end on a netlist. `make pd-top-test` runs `top_pass0` on the
+  units synthesized one by one at 8 beams (830,407 cells) under the RTL of `izs_top`, which
+  holds no logic of its own. The out-of-memory handler stopped both runs, at 4.3 and 8.3 GB, on
+  the shared machine.
+- The live-row count of a record is the job's count from ingest (specification, Live rows of
+  a job), not a per-trial count from the mask run through the level-1 tree as the
+  requirements describe. The two differ only for trials whose dispersion sweep crosses a
+  change of mask or remap, in jobs flagged CFG_EDGE.
+- The cap of 32 candidates applies per job, that is per beam and per block of each pass. A
+  beam can therefore send up to 32 records for each of its four passes in the time of one
+  native block when their blocks end together.
+- A run of dropped slots walks through beams at or above `BEAMS` up to `MAX_BEAMS` - 1, which
+  the specification counts as bad beams that never arrived (design review R25, not tested).
+- Spectra dropped into a run that still waits when STOP is written are discarded with the run,
+  so they never reach `CNT_DROPPED` and DROP is not raised (design review R27, not tested).
+  Counting drops from ingest's arrival pulse would settle it.
+- A decimated block closed by a removal of its beam or pass and opened again by its return
+  within the same block gets a second job and a second summary (design review R28, not
+  tested).
 - Ingest keeps the slots of spectra dropped while its order is full as one run of slots
   (see the specification, Input and framing). A dropped spectrum whose beam lies above the
   run's top beam, or whose slots would take the run past 65,536, gets no place, so a frame
-  it would have begun merges with the one before. `ingest_run_limit` fills a run to exactly
-  65,536 slots, with one spectrum refused on the way, and replays it.
+  it would have begun merges with the one before (`ingest_run_limit`).
 - The top-level model gives every dropped spectrum a slot of its own, counts the beams
   skipped before it in `CNT_MISSING` and counts a dropped spectrum of a beam at or above
   `BEAMS` in `CNT_DROPPED`. The specification counts a beam skipped inside a run in
   `CNT_DROPPED`, a dropped spectrum whose beam proves bad in `CNT_BAD_BEAM`, and gives no slot
   to a spectrum the run cannot take. The two agree for a stream in beam order with every beam
   present, which is all that `top_desc_loss` sends. The ingest unit bench models the run as
-  specified.
-- The specification says that nothing is shed while STOPPING, but its hard-shed rule has no
-  such exception, and the RTL follows the hard-shed rule. In `top_stop_open` the writer opens
-  block 4 after STOP while job 0 still reads slot 0, and job 0 is shed and counted by a SHED
-  summary during the drain. The test accepts the shed and requires bit-exact records, and the
-  STOP paragraph has not been changed (design review R21). The kill reached the fetcher about
-  49,900 cycles after that OPEN, once the held read of tile 10 returned and its fill ended,
-  not within the two cycles of the hard-shed rule. No read of slot 0 was issued in between.
-  This is measured and printed, not checked.
-- A spectrum of a beam at or above `BEAMS` that arrives inside a run of dropped slots moves
-  the run in the specification, which would insert a frame. The RTL keeps the frames sent and
-  counts it in `CNT_BAD_BEAM` (`top_drop_stray`, beam 6 at `BEAMS` 4 on 8). The specification
-  has not been changed (design review R26).
+  specified. The model also activates a pending COMMIT only at boundaries after frame 0, where
+  the specification includes frame 0. No test commits between RUN and frame 0.
+- The specification still says that a spectrum of a beam at or above `BEAMS` inside a run of
+  dropped slots moves the run (design review R26). The RTL keeps the frames sent and counts it
+  in `CNT_BAD_BEAM` (`top_drop_stray`, beam 6 at `BEAMS` 4 on 8).
+- In `top_stop_open` the writer opens block 4 after STOP while job 0 still reads slot 0, and
+  job 0 is shed as the specification now states (R21). The kill reached the fetcher about
+  49,900 cycles after that open, once the held read of tile 10 returned and its fill ended, not
+  within the two cycles of the hard-shed rule. No read of slot 0 was issued in between. This
+  is measured and printed, not checked.
 - When a kill finds the next job of its stream started, that job is marked cold, and the
   fetcher turns every carry record of it into a cold marker, those read before the mark
   included (`rdma_cold`, `sched_kill_succ`). This is in time only because the killed job's
-  last records queue ahead of the marked job's. The assertion that checks it is bound in the
-  fetcher's unit testbench only, and no top-level test issues a carry read of the marked job
-  before the mark (`top_kill_cold` marks it before any).
-- `top_carry_err_late` fails (design review R24). Job 3's last tile read is held until job 4
-  is queued, and job 3's carry write of trial 1,020 in its last round is answered with SLVERR
-  after job 4 has issued 16 carry reads. The specification makes job 4 start cold, but the
-  design runs it warm and leaves COLD clear (summary flags 01 against the model's 11, and
-  5 records against 2 with seed 1, 33 against 30 with seed 2). Job 5 runs warm in both the
-  design and the model, so no job starts cold because of the error. The memory model keeps the data of a
-  failed write, so job 4 read job 3's state. A memory that drops it would leave an older one.
+  last records queue ahead of the marked job's. No top-level test issues a carry read of the
+  marked job before the mark (`top_kill_cold` marks it before any).
 - A killed job's detrend rounds that stored before the kill notice still write their carry
   records. The next job of that stream starts cold and does not use them.
 - The scheduler tells the blocks of a buffer apart by block bits 3:2 and sheds a block whose
-  buffer was reopened before its DONE. Two bits are enough while the writer holds fewer than
-  16 undone blocks of a stream. This is asserted in simulation, and the scheduler proof (two
-  open blocks) does not reach the case.
+  buffer or overlap buffer was reopened before its DONE. Two bits are enough while the writer
+  holds fewer than 16 undone blocks of a stream. This is asserted in simulation, and the
+  scheduler proof (two open blocks) does not reach the case.
 - STOP ends when every unit reports idle. The drain, the buffer identity and the hard-shed
   mask are checked in simulation only, not proved. No test reaches a state where a SHED
-  summary is all that waits at STOP, because a job group always follows it.
+  summary is all that waits at STOP, because a job group always follows it. No test measures
+  the drain after a backlog, which the specification bounds at 2 native block periods (R22).
+- The unit checkers are bound in every top-level test, but the five proof-form checkers
+  (`izs_*_formal_chk.sv`) are not, because they carry the proofs' environment rules. When only
+  a bound checker's assertion fails, the top-level testbench still prints `TEST PASSED`; the
+  make target fails on the simulator's exit status, so no result is wrong, but the log line
+  misleads.
 - Mutant M16 is waived on an argument from the code. An eqy run on a copy did not prove it,
   because the change is only to a reset value and eqy compares registers from any state.
-- `.ci/run` takes 60 minutes against the aim of about half an hour. Coverage decides its
-  length, because every top-level test also runs under Verilator with coverage (1 to 16
-  minutes each), and its builds take about 13 minutes. See `dv/coverage/README.rst`.
+- `.ci/run` took 60 minutes in its last whole run, against the aim of about half an hour.
+  Coverage decides its length, because every top-level test also runs under Verilator with
+  coverage. The run order, job count and build changes since are estimated to bring it to 40
+  to 42 minutes, and the unit checkers now bound in the top-level tests add to it. See
+  `dv/coverage/README.rst`.
+- The simulator restarts a long run from time 0 after an internal fault when the machine is
+  short of memory, much slower each time (see `tools/README.rst`). This stopped `make perf`,
+  the RTL share of `make accuracy` and some top-level tests on the shared machine.
 - The back end spends 1,181.5 cycles per round of 1,024 samples, because carry loads and
   stores do not overlap the run.
 - Samples of the old configuration in the block where a row-content change lands are not
