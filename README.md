@@ -92,7 +92,7 @@ and ingest's arrival drop pulse.
 | dropped spectra and shed passes over two native blocks at 64 beams, all passes, 400-cycle memory latency, random backpressure | `make perf` | no dropped spectrum, no shed pass | not measured on this RTL: every start on `d241bcf` ended in a simulator internal fault before native block 1 was complete, and native block 0 (warm-up) had 0 dropped and 0 shed; on an earlier RTL 0 dropped and 0 shed (native blocks 1 and 2 of a 4,097-frame run; passes 1 to 3 enter only through their first, partial blocks) |
 | utilization at that load | `make perf` | reported | on an earlier RTL: tree1 49.6%, tree2 46.9%, back end 37.4%, AXI write 0.211 and read 0.236 beats per cycle (0.332 while the measured jobs run), 32 reads outstanding at most; native block 0 of `d241bcf`: tree1 49.6%, AXI write 0.186 |
 | candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | on an earlier RTL: at most 0.636 block periods over the 240 measured jobs, 0.640 over all 360 jobs of the run; not measured on this RTL |
-| pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | 84.9% (214 of 252: 28 of each width, 63 per pass, all scored on the reference model of `d241bcf`, none on the RTL); width 1 0%, width 2 64.3%, widths 4 to 256 100%; per pass 85.7%, 84.1%, 85.7%, 84.1% |
+| pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | 84.9% (214 of 252: 28 of each width, 63 per pass; 32 pulses scored on the RTL's records of run `p0_0`, 220 on the reference model's records of the other 15 runs); width 1 0%, width 2 64.3%, widths 4 to 256 100%; per pass 85.7%, 84.1%, 85.7%, 84.1%; on `p0_0` the RTL's 505 records equal the model's |
 | reported S/N over NumPy's S/N (median per width) | `make accuracy` | within 20% | 0.848 (width 2), 0.900 (4), 0.999 (8), 1.016 (16), 1.034 (32), 1.050 (64), 1.059 (128), 1.089 (256); every found pulse between 0.803 and 1.186 |
 | width-1 S/N kept by the tree over the 1,024 pass-0 trials | `make accuracy-narrow` | none | mean 0.693 of brute force (0.618 to 1.000, under 0.8 at 97.3% of trials); mean 0.796 of exact per-row delays |
 | baseline within 0.1 sigma of SciPy's median filter over the equivalent window, after the 4,000-sample warm-up | `make accuracy` | 99% of samples | reference model's level-2 series pooled by pass: 99.26% (pass 0), 99.04% (1), 98.86% (2), 99.15% (3); 19 of 64 (run, beam, pass) groups under 99% (lowest 90.35%); the specified algorithm in NumPy on white noise 99.67% and 99.77%, 97.59% on a 3-sigma sine drift |
@@ -125,15 +125,15 @@ two data corruption faults are known (the first two lines), `make pnr` does not 
   interlocks them, so a long stall of the write response channel could let a job read a
   carry record before its write has landed. No test holds write responses that long while the
   next job of that stream runs.
-- Pulse recovery is 84.9% against 95% (`make accuracy`, 252 pulses, all scored on the
-  reference model). All 28 width-1 pulses and 10 of 28 width-2 pulses are missed, 37 of the
+- Pulse recovery is 84.9% against 95% (`make accuracy`, 252 pulses, 32 of them scored on the
+  RTL). All 28 width-1 pulses and 10 of 28 width-2 pulses are missed, 37 of the
   38 misses with no candidate at all. The tree keeps 0.693 of a width-1 pulse's brute-force
   S/N on average, which reaches 8.0 at only 2.7% of pass-0 trials (`make accuracy-narrow`,
   design review R12). Delay correction inside each subband is later work.
-- The RTL share of `make accuracy` (`ACC_RTL_RUNS=p0_0`) did not finish on `d241bcf`. Four
-  starts each ended in the simulator's internal fault and restart on a machine short of
-  memory, the furthest after frame 25,600 of 36,864. RTL and model records were identical
-  (213 of 213) on an earlier 2-beam pass-0 stimulus.
+- Only run `p0_0` of `make accuracy` ran on the RTL (32 of the 252 pulses, 36,864 frames of
+  four beams in 26 minutes on a quiet machine). The other 15 runs were scored on the reference
+  model, which the tests hold bit-exact to the RTL. Earlier starts of the RTL run on a loaded
+  machine each ended in the simulator's internal fault and restart.
 - The baseline misses 99% for pass 2 pooled (98.86%), for 19 of 64 (run, beam, pass) groups,
   and on a 3-sigma sine drift (97.59%), all in `make accuracy`. The NumPy version of the
   specified algorithm gives the same figures on the same series, so this is the scatter of the
