@@ -95,7 +95,7 @@ and ingest's arrival drop pulse.
 | pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | 84.9% (214 of 252: 28 of each width, 63 per pass; 32 pulses scored on the RTL's records of run `p0_0`, 220 on the reference model's records of the other 15 runs); width 1 0%, width 2 64.3%, widths 4 to 256 100%; per pass 85.7%, 84.1%, 85.7%, 84.1%; on `p0_0` the RTL's 505 records equal the model's |
 | reported S/N over NumPy's S/N (median per width) | `make accuracy` | within 20% | 0.848 (width 2), 0.900 (4), 0.999 (8), 1.016 (16), 1.034 (32), 1.050 (64), 1.059 (128), 1.089 (256); every found pulse between 0.803 and 1.186 |
 | width-1 S/N kept by the tree over the 1,024 pass-0 trials | `make accuracy-narrow` | none | mean 0.693 of brute force (0.618 to 1.000, under 0.8 at 97.3% of trials); mean 0.796 of exact per-row delays |
-| baseline within 0.1 sigma of SciPy's median filter over the equivalent window, after the 4,000-sample warm-up | `make accuracy` | 99% of samples | reference model's level-2 series pooled by pass: 99.26% (pass 0), 99.04% (1), 98.86% (2), 99.15% (3); 19 of 64 (run, beam, pass) groups under 99% (lowest 90.35%); the specified algorithm in NumPy on white noise 99.67% and 99.77%, 97.59% on a 3-sigma sine drift |
+| baseline within 0.1 sigma of SciPy's median filter over the equivalent window, after the 4,000-sample warm-up | `make accuracy` | 99% of samples | level-2 series of the runs (the RTL's for `p0_0`, the model's for the rest) pooled by pass: 99.26% (pass 0), 99.04% (1), 98.86% (2), 99.15% (3); 19 of 64 (run, beam, pass) groups under 99% (lowest 90.35%); the specified algorithm in NumPy on white noise 99.67% and 99.77%, 97.59% on a 3-sigma sine drift |
 | robust sigma over the standard deviation | `make accuracy` | none | 0.992 to 0.995 |
 | level-1 tree cycles per spectrum tree | `make test` (`tree1_random`) | 160 pass 0, about 96 decimated | 160 pass 0, 128 decimated back to back (97 to 99 beside a pass-0 tree) |
 | level-2 cycles per tile | `make test` (`tree2_stream`) | about 5,120 plus fill | 5,136 compute, 5,656 tile period at full fill and drain rate |
