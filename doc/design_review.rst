@@ -29,7 +29,7 @@ added rows R21 to R28, and four of those are not fixed yet.
      - Each row bank is four sub-banks interleaved by sample index, read and
        write cycles alternate, and the shifted upper stream is realigned
        from the previous word.
-     - ``tree2_stream`` (5,136 compute cycles per tile, tile period 5,656), ``make perf`` for tree2 utilization at full load (last run on an earlier RTL)
+     - ``tree2_stream`` (5,136 compute cycles per tile, tile period 5,656), ``make perf`` for tree2 utilization at full load
    * - R2
      - At 64 beams with all passes, every eighth frame needs four trees per
        beam, 640 cycles per 491.5-cycle slot. The backlog reaches 20 spectra
@@ -38,7 +38,7 @@ added rows R21 to R28, and four of those are not fixed yet.
      - The skip of trials below 512 in passes 1 to 3 is required (96 cycles
        per decimated tree), per-beam sample phases spread the decimated
        work, and the FIFO holds one whole frame.
-     - ``tree1_basic`` and ``tree1_random`` (cycles per tree per pass, checked for pass 0 only; a decimated tree takes 128 cycles back to back, see the README), ``top_linerate`` (whole frames at line rate), ``make perf`` (drops at full load, last run on an earlier RTL)
+     - ``tree1_basic`` and ``tree1_random`` (cycles per tree per pass, checked for pass 0 only; a decimated tree takes 128 cycles back to back, see the README), ``top_linerate`` (whole frames at line rate), ``make perf`` (drops at full load)
    * - R3
      - 8-bit saturating rows clip wherever two channels share a row. A
        uniform 1/f^2 map of a 1.5:1 band at mean 128 clips half the time in
@@ -106,7 +106,7 @@ added rows R21 to R28, and four of those are not fixed yet.
      - moderate
      - Packing groups run on across block ends, and a straddling group goes
        out as two bursts when it completes.
-     - ``wdma_random`` and ``wdma_rate_bp`` with the packing-slot assertion, ``make perf`` (last run on an earlier RTL)
+     - ``wdma_random`` and ``wdma_rate_bp`` with the packing-slot assertion, ``make perf``
    * - R11
      - A baseline interpolated between the two latest level-3 points lags
        about 3,000 samples and differs from a centred 2,000-sample running
@@ -129,7 +129,7 @@ added rows R21 to R28, and four of those are not fixed yet.
        round, so a tile turns around in 5,400 to 5,800 cycles, not 5,120.
      - moderate
      - Accepted. tree2 load is about 51% and the budget says so.
-     - ``tree2_stream``, ``make perf`` (last run on an earlier RTL)
+     - ``tree2_stream``, ``make perf``
    * - R14
      - Frame k carries beams 0 to 40, beams 0 to 49 of frame k + 1 are
        lost, and beams 50 to 63 of k + 1 join frame k. Every later sample

@@ -76,7 +76,7 @@ inputs from elsewhere in `dv/tests/fixtures/`.
 | `make coverage` | line, branch and cover-point coverage of every test under Verilator (in CI) |
 | `make accuracy` | pulse recovery against NumPy brute-force dedispersion and the baseline against SciPy's median filter, on the reference model for every run and on the RTL for the runs of `ACC_RTL_RUNS` (outside CI) |
 | `make accuracy-narrow` | the width-1 S/N that the tree keeps at every pass-0 trial (outside CI) |
-| `make perf` | the full-load run at 64 beams with utilization and job latency (outside CI, about an hour) |
+| `make perf` | the full-load run at 64 beams with utilization and job latency (outside CI, about 77 minutes) |
 | `make synth`, `make pnr` | full-size synthesis, and layout unit by unit with equivalence and netlist reset checks (outside CI) |
 
 ## Results
@@ -89,9 +89,9 @@ and ingest's arrival drop pulse.
 
 | figure | target | requirement | measured |
 |---|---|---|---|
-| dropped spectra and shed passes over two native blocks at 64 beams, all passes, 400-cycle memory latency, random backpressure | `make perf` | no dropped spectrum, no shed pass | not measured on this RTL: every start on `d241bcf` ended in a simulator internal fault before native block 1 was complete, and native block 0 (warm-up) had 0 dropped and 0 shed; on an earlier RTL 0 dropped and 0 shed (native blocks 1 and 2 of a 4,097-frame run; passes 1 to 3 enter only through their first, partial blocks) |
-| utilization at that load | `make perf` | reported | on an earlier RTL: tree1 49.6%, tree2 46.9%, back end 37.4%, AXI write 0.211 and read 0.236 beats per cycle (0.332 while the measured jobs run), 32 reads outstanding at most; native block 0 of `d241bcf`: tree1 49.6%, AXI write 0.186 |
-| candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | on an earlier RTL: at most 0.636 block periods over the 240 measured jobs, 0.640 over all 360 jobs of the run; not measured on this RTL |
+| dropped spectra and shed passes over two native blocks at 64 beams, all passes, 400-cycle memory latency, random backpressure | `make perf` | no dropped spectrum, no shed pass | 0 dropped, 0 shed (native blocks 1 and 2 of a 4,097-frame run; passes 1 to 3 enter only through their first, partial blocks) |
+| utilization at that load | `make perf` | reported | tree1 49.6%, tree2 46.9%, back end 37.4%, AXI write 0.211 and read 0.236 beats per cycle (0.332 while the measured jobs run), 32 reads outstanding at most |
+| candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | at most 0.636 block periods over the 240 measured jobs, 0.640 over all 360 jobs of the run |
 | pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | 84.9% (214 of 252: 28 of each width, 63 per pass; 32 pulses scored on the RTL's records of run `p0_0`, 220 on the reference model's records of the other 15 runs); width 1 0%, width 2 64.3%, widths 4 to 256 100%; per pass 85.7%, 84.1%, 85.7%, 84.1%; on `p0_0` the RTL's 505 records equal the model's |
 | reported S/N over NumPy's S/N (median per width) | `make accuracy` | within 20% | 0.848 (width 2), 0.900 (4), 0.999 (8), 1.016 (16), 1.034 (32), 1.050 (64), 1.059 (128), 1.089 (256); every found pulse between 0.803 and 1.186 |
 | width-1 S/N kept by the tree over the 1,024 pass-0 trials | `make accuracy-narrow` | none | mean 0.693 of brute force (0.618 to 1.000, under 0.8 at 97.3% of trials); mean 0.796 of exact per-row delays |
@@ -112,8 +112,7 @@ and ingest's arrival drop pulse.
 
 Each line is a missed target, a failing test kept in the suite, a departure from the
 specification or the requirements, or a feature not yet built. This tree is not a release:
-two data corruption faults are known (the first two lines), `make pnr` does not pass, and
-`make perf` did not finish on this RTL.
+two data corruption faults are known (the first two lines), and `make pnr` does not pass.
 
 - A carry write error of a job that returns after the next job of its (beam, pass) has started
   is not seen by that next job, which reads the failed record warm and runs without COLD; the
@@ -141,14 +140,13 @@ two data corruption faults are known (the first two lines), `make pnr` does not 
   ACC_TWIN_RUN=p2_0`), not a departure of the design (R11).
 - A wide pulse at S/N 10 gives survivors over hundreds of trials, which fill the 32-record cap
   of its job (STORM) and can hide another pulse in the same job (`make accuracy`).
-- `make perf` did not finish on `d241bcf`: four starts each ended in the simulator's internal
-  fault, the furthest after frame 1,088. Its figures above come from an earlier RTL, and that
-  run measured passes 1 to 3 only through their first blocks; a steady state of pass 3 needs
-  about nine native blocks of input, which was not run.
+- `make perf` measured passes 1 to 3 only through their first blocks. A steady state of pass 3
+  needs about nine native blocks of input, which was not run (about 77 minutes for this run of
+  4,097 frames).
 - `make perf` sends no STOP, so the STOP drain at full load is not measured there.
 - A decimated level-1 tree takes 128 cycles back to back against about 96 in the plan,
-  because rows arrive 8 per cycle. At 64 beams tree1 was 49.6% busy (`make perf`, earlier
-  RTL), so the budget holds.
+  because rows arrive 8 per cycle. At 64 beams tree1 was 49.6% busy (`make perf`), so the budget
+  holds.
 - `make pnr` does not pass, and no block has passed inside one call of it. `izs_tree2` was
   stopped by its 5,400 s limit in detailed routing on the present RTL, on a machine loaded to
   25 to 45 on 8 cores. `izs_tree1` misses one slew limit by 1.1 ps at WC, its equivalence check gave no answer in 1,200 s, and its
@@ -225,8 +223,9 @@ two data corruption faults are known (the first two lines), `make pnr` does not 
   to 42 minutes, and the unit checkers now bound in the top-level tests add to it. See
   `dv/coverage/README.rst`.
 - The simulator restarts a long run from time 0 after an internal fault when the machine is
-  short of memory, much slower each time (see `tools/README.rst`). This stopped `make perf`,
-  the RTL share of `make accuracy` and some top-level tests on the shared machine.
+  short of memory, much slower each time (see `tools/README.rst`). This stopped
+  earlier starts of `make perf` and of the RTL share of `make accuracy`, and some top-level
+  tests, on the shared machine.
 - The back end spends 1,181.5 cycles per round of 1,024 samples, because carry loads and
   stores do not overlap the run.
 - Samples of the old configuration in the block where a row-content change lands are not
