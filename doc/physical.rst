@@ -293,7 +293,11 @@ flow took 2,337 s at a peak of 5.4 GB. It left 25,498 violations after its first
 after its sixth and none at its end. No run with other settings was made. The slew repair after
 global routing works to the 10% margin, and the pin ended 1.1 ps over the limit after
 extraction, so a larger slew margin for this unit is the first setting to try. The equivalence
-check has not been run again with a larger budget.
+check was run twice more on the same routed netlist. With a 3,600 s budget it stopped after
+2,020 s with no answer, because it found no relation between the registers of the two designs
+and asked for the reset. With ``rst_n`` named as the reset it used up the budget after
+3,467 s, at a peak of 4.6 GB, again with no answer, because the reset leaves most registers
+unset, as in ``izs_ingest``.
 
 Every run on commit ``d241bcf`` that finished had no slew or load violation. ``izs_wdma`` took
 2,604 s of its 2,700 s limit on the loaded machine, and ``izs_regs`` 1,383 s. The unit test
@@ -345,7 +349,8 @@ Unmet items
 - ``izs_scrunch`` misses after two runs. The first has one slew violation at WC (324.9 ps
   against 320 ps), the second, with the slew margin, misses hold at BC by 9.0 ps.
 - ``izs_tree1`` misses one slew limit at WC by 1.1 ps, and the equivalence check of its routed
-  netlist ended with no answer after its 1,200 s budget. Its detailed routing was run from the
+  netlist ended with no answer after 1,200 s, after 2,020 s of a 3,600 s budget, and after
+  3,600 s with the reset named. Its detailed routing was run from the
   saved global route after the out-of-memory handler stopped the first run, so it has not
   passed within one run of ``make pnr`` or within its 5,400 s limit, and no second run with
   other settings was made.

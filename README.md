@@ -106,7 +106,7 @@ and ingest's arrival drop pulse.
 | line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.7% of lines and 99.2% of branches (97.4% and 96.3% before the exclusions in `dv/coverage/exclusions.txt`), 82 of the test plan's 83 cover points met, in the last whole run on the previous tree |
 | CI run time | `.ci/run` | about half an hour | 60 minutes on a clean clone with an empty HOME (8 cores) for the previous tree; estimated at 40 to 42 minutes after the changes to the coverage run order, job count and builds (see `dv/coverage/README.rst`) |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | 993,825 cells, 240,324 registers, 1,364 macros, 2.90 mm^2; setup met with 62 ps to spare on the layout estimate; no RAM over 4,096 bits in flops |
-| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | on `d241bcf`: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_rdma`, `izs_sched` (8), `izs_wdma` (8), `izs_detrend`, `izs_boxcar` and `izs_cand` (8) meet every check, each in one run of the steps of `make pnr`; `izs_ingest` (8) meets every layout check but its equivalence check gave no answer in 3,600 s; `izs_tree1` (8, 261,368 cells) misses one slew limit by 1.1 ps at WC and its equivalence check gave no answer in 1,200 s; `izs_tree2` was stopped by its 5,400 s limit in detailed routing (on `66b450f` it met every check, +104.7/+39.0 ps at WC, +796.8/+10.3 ps at BC); `izs_scrunch` (`66b450f`) best run misses one slew limit by 4.9 ps; no top-level test has run to its end on the netlist |
+| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | on `d241bcf`: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_rdma`, `izs_sched` (8), `izs_wdma` (8), `izs_detrend`, `izs_boxcar` and `izs_cand` (8) meet every check, each in one run of the steps of `make pnr`; `izs_ingest` (8) meets every layout check but its equivalence check gave no answer in 3,600 s; `izs_tree1` (8, 261,368 cells) misses one slew limit by 1.1 ps at WC and its equivalence check gave no answer in three runs (up to 3,600 s, with and without the reset named); `izs_tree2` was stopped by its 5,400 s limit in detailed routing (on `66b450f` it met every check, +104.7/+39.0 ps at WC, +796.8/+10.3 ps at BC); `izs_scrunch` (`66b450f`) best run misses one slew limit by 4.9 ps; no top-level test has run to its end on the netlist |
 
 ## Known issues
 
@@ -149,7 +149,8 @@ two data corruption faults are known (the first two lines), and `make pnr` does 
   holds.
 - `make pnr` does not pass, and no block has passed inside one call of it. `izs_tree2` was
   stopped by its 5,400 s limit in detailed routing on the present RTL, on a machine loaded to
-  25 to 45 on 8 cores. `izs_tree1` misses one slew limit by 1.1 ps at WC, its equivalence check gave no answer in 1,200 s, and its
+  25 to 45 on 8 cores. `izs_tree1` misses one slew limit by 1.1 ps at WC, its equivalence check gave no answer in
+  three runs (up to 3,600 s, with and without the reset named), and its
   detailed routing was restarted from the saved global route after the out-of-memory handler
   stopped the first run; no second run with other settings was made. `izs_scrunch` misses after
   two runs (one slew violation of 4.9 ps at WC, or a BC hold miss of 9.0 ps with the slew
