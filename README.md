@@ -101,10 +101,10 @@ and ingest's arrival drop pulse.
 | level-2 cycles per tile | `make test` (`tree2_stream`) | about 5,120 plus fill | 5,136 compute, 5,656 tile period at full fill and drain rate |
 | reads in flight and fill rate | `make test` (`rdma_basic`) | 32 | 32 reads, 0.931 fill beats per cycle at 400-cycle latency |
 | back-end cycles per round of 1,024 samples | `make test` (`back_rate`) | none | 1,181.5 |
-| proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 676 s inside `.ci/run` (previous tree) |
-| mutants | `make mutants` | 30, at most 2 waived | 30 drawn, 28 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 173 s inside `.ci/run` (previous tree) |
-| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.7% of lines and 99.2% of branches (97.4% and 96.3% before the exclusions in `dv/coverage/exclusions.txt`), 82 of the test plan's 83 cover points met, in the last whole run on the previous tree |
-| CI run time | `.ci/run` | about half an hour | 60 minutes on a clean clone with an empty HOME (8 cores) for the previous tree; estimated at 40 to 42 minutes after the changes to the coverage run order, job count and builds (see `dv/coverage/README.rst`) |
+| proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 853 s inside `.ci/run` |
+| mutants | `make mutants` | 30, at most 2 waived | 30 drawn, 28 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 186 s inside `.ci/run` |
+| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.7% of lines and 99.2% of branches (97.7% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 83 of the test plan's 83 cover points met, in 4,567 s inside `.ci/run` |
+| CI run time | `.ci/run` | about half an hour | 76 minutes on a clean clone with an empty HOME (8 cores, other jobs running beside it): lint 22 s, test 1,256 s, elab 2 s, mutants 186 s and formal 853 s beside coverage 4,567 s, of which the coverage build of `tb_top` took 1,627 s |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | 993,825 cells, 240,324 registers, 1,364 macros, 2.90 mm^2; setup met with 62 ps to spare on the layout estimate; no RAM over 4,096 bits in flops |
 | layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | on `d241bcf`: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_rdma`, `izs_sched` (8), `izs_wdma` (8), `izs_detrend`, `izs_boxcar` and `izs_cand` (8) meet every check, each in one run of the steps of `make pnr`; `izs_ingest` (8) meets every layout check but its equivalence check gave no answer in 3,600 s; `izs_tree1` (8, 261,368 cells) misses one slew limit by 1.1 ps at WC and its equivalence check gave no answer in three runs (up to 3,600 s, with and without the reset named); `izs_tree2` was stopped by its 5,400 s limit in detailed routing (on `66b450f` it met every check, +104.7/+39.0 ps at WC, +796.8/+10.3 ps at BC); `izs_scrunch` (`66b450f`) best run misses one slew limit by 4.9 ps; no top-level test has run to its end on the netlist |
 
@@ -218,11 +218,12 @@ two data corruption faults are known (the first two lines), and `make pnr` does 
   misleads.
 - Mutant M16 is waived on an argument from the code. An eqy run on a copy did not prove it,
   because the change is only to a reset value and eqy compares registers from any state.
-- `.ci/run` took 60 minutes in its last whole run, against the aim of about half an hour.
-  Coverage decides its length, because every top-level test also runs under Verilator with
-  coverage. The run order, job count and build changes since are estimated to bring it to 40
-  to 42 minutes, and the unit checkers now bound in the top-level tests add to it. See
-  `dv/coverage/README.rst`.
+- `.ci/run` takes 76 minutes against the aim of about half an hour. Coverage decides its
+  length: the coverage build of `tb_top`, now at `-Os` and with every unit checker bound, took
+  1,627 s before any top-level test could start, and the 37 top-level tests then ran under
+  Verilator with coverage (19,588 s of CPU for the whole step). The run order, job count and
+  cache changes were estimated to bring the previous tree to 40 to 42 minutes, but the checkers,
+  the new tests and the slower build outweighed them. See `dv/coverage/README.rst`.
 - The simulator restarts a long run from time 0 after an internal fault when the machine is
   short of memory, much slower each time (see `tools/README.rst`). This stopped
   earlier starts of `make perf` and of the RTL share of `make accuracy`, and some top-level
