@@ -876,8 +876,8 @@ Valid data
 A data start marks the first pass sample of a beam from which data is
 valid. Its types are:
 
-* *start*, at RUN, at a beam added by ``BEAMS`` and at a pass enabled by
-  ``PASS_EN``,
+* *start*, at RUN, at a beam added by ``BEAMS``, at a pass enabled by
+  ``PASS_EN``, and at the first sample after a closed block (see below),
 * *configuration*, at a change that restarts the data.
 
 For an activation (or RUN) at frame F, the data start of pass p is the
@@ -892,6 +892,19 @@ sample is the last k whose native samples all lie in frames that were
 processed before the close (frames up to F - 1 for an activation at F,
 and up to the current frame for STOP). A block in which no sample was
 written produces no job and no record.
+
+A closed block stays closed until the next RUN. If a beam or pass returns
+at an activation whose data start k0 lies in a block that was closed after
+some of its samples were written, no sample of that block is written from
+k0 on. The data start moves to the first pass sample of the next block of
+that pass (position 0), with type *start*. A *configuration* start that
+falls between k0 and that sample merges into it. Each (b, p, m) therefore
+has at most one job and one summary. For example, with passes 2 and 3 on,
+``BEAMS`` going from 2 to 1 at frame 8,192 and back to 2 at frame 9,216
+closes pass-3 block 1 of beam 1 (native samples 7,169 to 15,360), and
+beam 1 writes pass 3 again from native sample 15,361, at position 0 of
+block 2. A block whose last sample was written before the close ends
+normally, and a return after it begins at k0 as above.
 
 Job (b, p, m) searches block m. Its tile is block m - 1 followed by block
 m, and tile position t is s for block m - 1 and 1,024 + s for block m. The
