@@ -7,6 +7,9 @@ module izs_scrunch #(
     input wire clk,
     input wire rst_n,
 
+    // CONTROL
+    input wire cfg_run_req,
+
     // ROW BEATS IN
     input  wire                     ing_valid,
     output wire                     ing_ready,
@@ -67,8 +70,11 @@ module izs_scrunch #(
   localparam [2:0] ST_REPLAY = 3'd4;
   localparam [2:0] ST_CLOSE = 3'd5;
   localparam [2:0] ST_CLOSE_END = 3'd6;
+  localparam [2:0] ST_CHECK = 3'd7;
+  localparam [2:0] CHECK_APPLY = 3'd5;
 
   reg [2:0] state_reg;
+  reg [2:0] step_reg;  // pass walk of a close or a shut check
 
   // SPECTRUM REGISTERS
   reg [BEAM_BITS-1:0] beam_reg;
@@ -94,6 +100,10 @@ module izs_scrunch #(
   reg [3:0] carry_reg[0:MAX_BEAMS-1];  // next sent sample is a data start
   reg [3:0] sent_reg[0:MAX_BEAMS-1];  // a sample was sent since the last close
   reg [3:0] open_reg[0:MAX_BEAMS-1];  // the last sent sample did not end its block
+
+  // A pass whose block was still open at its last close is shut until a sample outside that
+  // block comes. Its close mark keeps the block, because nothing is sent while it is shut.
+  reg [3:0] shut_reg[0:MAX_BEAMS-1];
 
   // A kind bit marks a start of type start among the starts of the flag with the same name. Kinds
   // merge by OR, because a start of type start wins over a configuration start on one sample.
@@ -128,15 +138,24 @@ module izs_scrunch #(
   wire [3:0] mixed_all = {mixed_now, 1'b0};
   wire [3:0] start_now = (begins_all | carry_now) & ~mixed_all;
 
+  // SHUT BLOCKS
+  // A shut pass sends nothing of its closed block, so a return inside the block keeps its carried
+  // data start for the first sample of the next block.
+  reg [3:0] hold_reg;
+  wire [3:0] check_now = shut_reg[beam_reg] & send_now;
+  wire check_apply = state_reg == ST_CHECK && step_reg == CHECK_APPLY;
+  wire flag_update = state_reg == ST_SETUP && check_now == 4'd0 || check_apply;
+  wire [3:0] send_kept = send_now & ~(check_apply ? hold_reg : 4'd0);
+
   // A mixed sample is sent without data and hands its data start on to the next sample.
-  wire [3:0] carry_next = mixed_all | carry_now & ~(send_now & start_now);
+  wire [3:0] carry_next = mixed_all | carry_now & ~(send_kept & start_now);
 
   // START KINDS
   wire [3:1] begins_kind_now = first & kind_in_reg[3:1] | ~first & begins_kind_reg[beam_reg];
   wire [3:1] mixed_kind_now = ~first & (mixed_kind_reg[beam_reg] | kind_in_reg[3:1]);
   wire [3:0] carry_kind_now = carry_kind_reg[beam_reg];
   wire [3:0] start_kind_now = ({begins_kind_now, kind_in_reg[0]} | carry_kind_now) & start_now;
-  wire [3:0] carry_kind_next = {mixed_kind_now, 1'b0} | carry_kind_now & ~(send_now & start_now);
+  wire [3:0] carry_kind_next = {mixed_kind_now, 1'b0} | carry_kind_now & ~(send_kept & start_now);
 
   // Block mark of the completed sample: k + c = (n + 1023 phi + 1 - 2^p) >> p.
   // The offsets are taken from the beam at capture, so setup holds a single wide add.
@@ -167,7 +186,6 @@ module izs_scrunch #(
   reg [3:1] replay_mask_reg;
   reg [1:0] table_pass_reg;
   reg table_done_reg;
-  reg [2:0] close_step_reg;
   reg close_read_reg;
 
   wire stream_ready = state_reg == ST_STREAM && (!send_reg[0] || out_s_ready);
@@ -321,8 +339,9 @@ module izs_scrunch #(
   // CLOSE MARKS
   // Block and position of the last sample sent per (beam, pass), read back for close tokens.
   wire mark_write = state_reg == ST_STREAM && send_reg[table_pass_reg] && !table_done_reg;
-  wire mark_read = state_reg == ST_CLOSE && !close_read_reg && close_pass_reg[close_step_reg[1:0]] &&
-      sent_reg[beam_reg][close_step_reg[1:0]] && close_step_reg[2] == 1'b0;
+  wire mark_read = state_reg == ST_CLOSE && !close_read_reg && close_pass_reg[step_reg[1:0]] &&
+      sent_reg[beam_reg][step_reg[1:0]] && step_reg[2] == 1'b0;
+  wire check_read = state_reg == ST_CHECK && check_now[step_reg[1:0]] && step_reg[2] == 1'b0;
   wire [MARK_W-1:0] mark_rdata;
 
   izs_ram_sp #(
@@ -330,13 +349,36 @@ module izs_scrunch #(
       .DEPTH(MAX_BEAMS * 4)
   ) u_mark (
       .clk(clk),
-      .en(mark_write || mark_read),
+      .en(mark_write || mark_read || check_read),
       .we(mark_write),
-      .addr(mark_write ? {beam_reg, table_pass_reg} : {beam_reg, close_step_reg[1:0]}),
+      .addr(mark_write ? {beam_reg, table_pass_reg} : {beam_reg, step_reg[1:0]}),
       .wdata(mark_reg[table_pass_reg]),
       .rdata(mark_rdata)
   );
 
+  // A sample of a shut pass is held when its block is the one closed.
+  reg check_read_reg;
+  reg [1:0] check_pass_reg;
+  wire check_hit = check_read_reg &&
+      mark_rdata[MARK_W-1:`IZS_POS_W] == mark_reg[check_pass_reg][MARK_W-1:`IZS_POS_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_read_reg <= 1'b0;
+      hold_reg <= 4'd0;
+    end else begin
+      check_read_reg <= check_read;
+      if (state_reg == ST_SETUP) begin
+        hold_reg <= 4'd0;
+      end else if (check_hit) begin
+        hold_reg[check_pass_reg] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    check_pass_reg <= step_reg[1:0];
+  end
 
   // REPLAY
   reg replay_push_reg;
@@ -360,7 +402,7 @@ module izs_scrunch #(
       replay_mask_reg <= 3'd0;
       table_pass_reg <= 2'd0;
       table_done_reg <= 1'b0;
-      close_step_reg <= 3'd0;
+      step_reg <= 3'd0;
       close_read_reg <= 1'b0;
       replay_push_reg <= 1'b0;
     end else begin
@@ -369,15 +411,22 @@ module izs_scrunch #(
         ST_IDLE: begin
           if (ing_valid) begin
             state_reg <= ing_close ? ST_CLOSE : ST_SETUP;
-            close_step_reg <= 3'd0;
+            step_reg <= 3'd0;
             close_read_reg <= 1'b0;
           end
         end
         ST_SETUP: begin
-          state_reg <= ST_STREAM;
+          state_reg <= check_now != 4'd0 ? ST_CHECK : ST_STREAM;
+          step_reg <= 3'd0;
           beat_reg <= 8'd0;
           table_pass_reg <= 2'd0;
           table_done_reg <= 1'b0;
+        end
+        ST_CHECK: begin
+          step_reg <= step_reg + 1'b1;
+          if (check_apply) begin
+            state_reg <= ST_STREAM;
+          end
         end
         ST_STREAM: begin
           if (!table_done_reg) begin
@@ -418,14 +467,14 @@ module izs_scrunch #(
           if (close_read_reg) begin
             if (out_s_ready) begin
               close_read_reg <= 1'b0;
-              close_step_reg <= close_step_reg + 1'b1;
+              step_reg <= step_reg + 1'b1;
             end
           end else if (mark_read) begin
             close_read_reg <= 1'b1;
-          end else if (close_step_reg == 3'd4) begin
+          end else if (step_reg == 3'd4) begin
             state_reg <= ST_CLOSE_END;
           end else begin
-            close_step_reg <= close_step_reg + 1'b1;
+            step_reg <= step_reg + 1'b1;
           end
         end
         default: begin
@@ -471,6 +520,8 @@ module izs_scrunch #(
       mark_reg[1]       <= mark1;
       mark_reg[2]       <= mark2;
       mark_reg[3]       <= mark3;
+    end else if (check_apply) begin
+      send_reg <= send_kept;
     end
   end
 
@@ -489,7 +540,7 @@ module izs_scrunch #(
         sent_reg[bi] <= 4'd0;
         open_reg[bi] <= 4'd0;
       end
-    end else if (state_reg == ST_SETUP) begin
+    end else if (flag_update) begin
       have_reg[beam_reg] <= have_now;
       begins_reg[beam_reg] <= begins_now;
       mixed_reg[beam_reg] <= mixed_now;
@@ -497,10 +548,10 @@ module izs_scrunch #(
       begins_kind_reg[beam_reg] <= begins_kind_now;
       mixed_kind_reg[beam_reg] <= mixed_kind_now;
       carry_kind_reg[beam_reg] <= carry_kind_next;
-      sent_reg[beam_reg] <= sent_reg[beam_reg] | send_now;
-      open_reg[beam_reg] <= open_reg[beam_reg] & ~send_now |
-          send_now & {mark3[9:0] != 10'h3FF, mark2[9:0] != 10'h3FF, mark1[9:0] != 10'h3FF,
-                      mark0[9:0] != 10'h3FF};
+      sent_reg[beam_reg] <= sent_reg[beam_reg] | send_kept;
+      open_reg[beam_reg] <= open_reg[beam_reg] & ~send_kept |
+          send_kept & {mark3[9:0] != 10'h3FF, mark2[9:0] != 10'h3FF, mark1[9:0] != 10'h3FF,
+                       mark0[9:0] != 10'h3FF};
     end else if (close_take) begin
       // A close discards the samples of a pass only when every pass above it closes too, because
       // the higher passes are built from them.
@@ -513,9 +564,23 @@ module izs_scrunch #(
     end
   end
 
+  // RUN clears every shut flag, because block numbers start again and an old one could match.
+  integer si;
+  always @(posedge clk) begin
+    if (!rst_n || cfg_run_req) begin
+      for (si = 0; si < MAX_BEAMS; si = si + 1) begin
+        shut_reg[si] <= 4'd0;
+      end
+    end else if (flag_update) begin
+      shut_reg[beam_reg] <= shut_reg[beam_reg] & ~send_kept;
+    end else if (close_take) begin
+      shut_reg[beam_reg] <= shut_reg[beam_reg] | close_pass_reg & open_reg[beam_reg];
+    end
+  end
+
   // OUTPUT BEATS
   wire stream_push = stream_take && send_reg[0];
-  wire [1:0] close_pass = close_step_reg[1:0];
+  wire [1:0] close_pass = step_reg[1:0];
 
   assign out_s_valid = stream_push || replay_push_reg || close_read_reg;
 

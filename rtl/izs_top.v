@@ -468,6 +468,7 @@ module izs_top #(
   ) u_scrunch (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_run_req(cfg_run_req),
       .ing_valid(ing_valid),
       .ing_ready(ing_ready),
       .ing_beam(ing_beam),

@@ -1,8 +1,9 @@
-// Bound checker of izs_scrunch: handshakes, beat order and whole spectra at the output.
+// Bound checker of izs_scrunch: handshakes, beat order, whole spectra and closed blocks.
 
 module izs_scrunch_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic        cfg_run_req,
     input logic        ing_valid,
     input logic        ing_ready,
     input logic [ 5:0] ing_beam,
@@ -34,7 +35,8 @@ module izs_scrunch_chk (
     input logic        scr_close,
     input logic        scr_close_any,
     input logic [15:0] scr_snr_thr,
-    input logic [10:0] scr_live_count
+    input logic [10:0] scr_live_count,
+    input logic        scr_idle
 );
 
   wire ing_fire = ing_valid && ing_ready;
@@ -123,11 +125,40 @@ module izs_scrunch_chk (
       scr_fire && out_beat != 8'd0 |-> {scr_beam, scr_pass, scr_blk, scr_pos} == out_header)
   else $error("%m: beats of one spectrum disagree on beam, pass or sample");
 
+  // CLOSED BLOCKS
+  // A close token of an open block closes that (beam, pass, block) until the next RUN, so no
+  // later sample may carry it.
+  logic        closed_valid[64][4];
+  logic [31:0] closed_blk  [64][4];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg_run_req) begin
+      for (int b = 0; b < 64; b++) begin
+        for (int p = 0; p < 4; p++) closed_valid[b][p] <= 1'b0;
+      end
+    end else if (scr_fire && scr_close && scr_close_any) begin
+      closed_valid[scr_beam][scr_pass] <= 1'b1;
+      closed_blk[scr_beam][scr_pass]   <= scr_blk;
+    end
+  end
+
+  assert_closed_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scr_fire && !scr_close |-> !(closed_valid[scr_beam][scr_pass] &&
+      closed_blk[scr_beam][scr_pass] == scr_blk))
+  else
+    $error("%m: beam %0d pass %0d writes block %0d after its close", scr_beam, scr_pass, scr_blk);
+
+  assert_run_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_run_req |-> scr_idle && !ing_valid)
+  else $error("%m: RUN while samples are in flight");
+
 endmodule
 
 bind izs_scrunch izs_scrunch_chk u_izs_scrunch_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .cfg_run_req(cfg_run_req),
     .ing_valid(ing_valid),
     .ing_ready(ing_ready),
     .ing_beam(ing_beam),
@@ -159,5 +190,6 @@ bind izs_scrunch izs_scrunch_chk u_izs_scrunch_chk (
     .scr_close(scr_close),
     .scr_close_any(scr_close_any),
     .scr_snr_thr(scr_snr_thr),
-    .scr_live_count(scr_live_count)
+    .scr_live_count(scr_live_count),
+    .scr_idle(scr_idle)
 );

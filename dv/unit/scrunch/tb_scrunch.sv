@@ -4,7 +4,7 @@
 module tb_scrunch;
 
   localparam int MAX_BEAMS = 8;
-  localparam int MAX_ITEMS = 2500;
+  localparam int MAX_ITEMS = 11000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -28,6 +28,7 @@ module tb_scrunch;
   } beat_t;
 
   // DUT SIGNALS
+  logic cfg_run_req;
   logic ing_valid;
   logic ing_ready;
   logic [5:0] ing_beam;
@@ -46,6 +47,7 @@ module tb_scrunch;
   logic [10:0] ing_live_count;
   logic scr_valid;
   logic scr_ready;
+  logic scr_idle;
   beat_t out_beat;
 
   izs_scrunch #(
@@ -53,6 +55,7 @@ module tb_scrunch;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_run_req(cfg_run_req),
       .ing_valid(ing_valid),
       .ing_ready(ing_ready),
       .ing_beam(ing_beam),
@@ -84,10 +87,12 @@ module tb_scrunch;
       .scr_close(out_beat.close),
       .scr_close_any(out_beat.close_any),
       .scr_snr_thr(out_beat.snr),
-      .scr_live_count(out_beat.live_count)
+      .scr_live_count(out_beat.live_count),
+      .scr_idle(scr_idle)
   );
 
   // INPUT ITEMS
+  bit item_run[MAX_ITEMS];
   bit item_close[MAX_ITEMS];
   int item_beam[MAX_ITEMS];
   longint item_sample[MAX_ITEMS];
@@ -110,6 +115,13 @@ module tb_scrunch;
   bit pending_cfg[MAX_BEAMS][4];  // every start merged into the pending one is a configuration start
   bit sent[MAX_BEAMS][4];
   longint last_mark[MAX_BEAMS][4];
+  // A block closed before its last sample stays closed until RUN. A return inside it sends
+  // nothing more of it, and the pending start goes to the first sample of the next block.
+  bit shut[MAX_BEAMS][4];
+  longint shut_blk[MAX_BEAMS][4];
+  int held_spectra[4];
+  int resumed_spectra[4];  // first samples sent after a held one
+  bit was_held[MAX_BEAMS][4];
   bit live_pattern[MAX_BEAMS][1024];
   beat_t expected[$];
   beat_t expected_after[$];  // beats of the items after the reset in mid-traffic
@@ -161,8 +173,9 @@ module tb_scrunch;
     end
     if (first_due[beam][p]) begin
       if (k != first_want[beam][p] || !start || start_cfg || nodata) begin
-        $error("model: beam %0d pass %0d first sample %0d start %0b/%0b, want sample %0d with a start",
-               beam, p, k, start, start_cfg, first_want[beam][p]);
+        $error(
+            "model: beam %0d pass %0d first sample %0d start %0b/%0b, want sample %0d with a start",
+            beam, p, k, start, start_cfg, first_want[beam][p]);
         errors++;
       end
       first_due[beam][p] = 1'b0;
@@ -210,7 +223,22 @@ module tb_scrunch;
           pending_cfg[beam][p] = mixed_cfg && (!pending[beam][p] || pending_cfg[beam][p]);
           pending[beam][p] = 1'b1;
         end
-        if (exists && item_pass_en[item][p]) begin
+        if (exists && item_pass_en[item][p] && shut[beam][p] &&
+            (k + (longint'(phi) << (10 - p))) >> 10 == shut_blk[beam][p]) begin
+          held_spectra[p]++;
+          was_held[beam][p] = 1'b1;
+        end else if (exists && item_pass_en[item][p]) begin
+          if (was_held[beam][p]) begin
+            if ((k + (longint'(phi) << (10 - p))) % 1024 != 0 || !mixed && (!start || start_cfg)) begin
+              $error(
+                  "model: beam %0d pass %0d sample %0d after a held block is not a start at position 0",
+                  beam, p, k);
+              errors++;
+            end
+            resumed_spectra[p]++;
+          end
+          shut[beam][p] = 1'b0;
+          was_held[beam][p] = 1'b0;
           emit_spectrum(item, p, k, start, start_cfg, mixed, f);
           if (start) pending[beam][p] = 1'b0;
           if (start_cfg) cfg_start_spectra++;
@@ -223,6 +251,10 @@ module tb_scrunch;
   task automatic model_close(int item);
     int beam = item_beam[item];
     for (int p = 0; p < 4; p++) begin
+      if (item_close_pass[item][p] && sent[beam][p] && last_mark[beam][p] % 1024 != 1023) begin
+        shut[beam][p] = 1'b1;
+        shut_blk[beam][p] = last_mark[beam][p] >> 10;
+      end
       if (item_close_pass[item][p] && sent[beam][p]) begin
         beat_t e;
         e = '0;
@@ -242,6 +274,7 @@ module tb_scrunch;
     for (int p = 0; p < 4; p++) begin
       if (item_close_pass[item][p]) begin
         sent[beam][p] = 1'b0;
+        was_held[beam][p] = 1'b0;
         pending[beam][p] = 1'b1;
         pending_cfg[beam][p] = 1'b0;
       end
@@ -263,6 +296,7 @@ module tb_scrunch;
     int live_rows = 0;
     int hot = $urandom_range(0, 3) == 0;
     if (item >= MAX_ITEMS) $fatal(1, "too many items (%0d)", item);
+    item_run[item] = 1'b0;
     item_close[item] = 1'b0;
     item_beam[item] = beam;
     item_sample[item] = n;
@@ -287,6 +321,7 @@ module tb_scrunch;
   task automatic add_close(int beam, bit [3:0] passes);
     int item = n_items;
     if (item >= MAX_ITEMS) $fatal(1, "too many items (%0d)", item);
+    item_run[item] = 1'b0;
     item_close[item] = 1'b1;
     item_beam[item] = beam;
     item_sample[item] = $urandom;
@@ -305,12 +340,34 @@ module tb_scrunch;
     model_close(item);
   endtask
 
+  // RUN clears the closed blocks, and frame numbering starts again.
+  task automatic add_run_command();
+    int item = n_items;
+    if (item >= MAX_ITEMS) $fatal(1, "too many items (%0d)", item);
+    item_run[item]   = 1'b1;
+    item_close[item] = 1'b0;
+    item_beam[item]  = 0;
+    n_items++;
+    for (int b = 0; b < MAX_BEAMS; b++) begin
+      for (int p = 0; p < 4; p++) begin
+        shut[b][p] = 1'b0;
+        was_held[b][p] = 1'b0;
+      end
+    end
+  endtask
+
   // One run of frames from native index first: RUN, beam removal and return, decimation and
   // pass changes, then STOP.
   task automatic add_run(longint first, int frames, int beams);
     bit [3:0] start[MAX_BEAMS];
     bit [3:0] kind[MAX_BEAMS];  // passes whose pending start is of type start
+    // A beam that is away sends nothing, so half of the returns move its frames on by up to
+    // 20,000, which often lands past the blocks it closed.
+    longint skip[MAX_BEAMS];
+    bit far = first < 48'h8000_0000_0000;
+    add_run_command();
     for (int b = 0; b < beams; b++) begin
+      skip[b] = 0;
       beam_active[b] = 1'b1;
       start[b] = 4'hF;
       kind[b] = 4'hF;
@@ -321,6 +378,7 @@ module tb_scrunch;
         int event_kind = $urandom_range(0, 199);
         if (!beam_active[b]) begin
           if (event_kind < 30) begin
+            if (far && $urandom_range(0, 1)) skip[b] += longint'($urandom_range(1, 20000));
             beam_active[b] = 1'b1;
             start[b] = 4'hF;
             kind[b] = 4'hF;
@@ -347,7 +405,7 @@ module tb_scrunch;
           beam_pass_en[b][q] = !beam_pass_en[b][q];
         end
         if (beam_active[b]) begin
-          add_spectrum(b, first + f, start[b], start[b] & ~kind[b]);
+          add_spectrum(b, first + f + skip[b], start[b], start[b] & ~kind[b]);
           start[b] = 4'd0;
           kind[b]  = 4'd0;
         end
@@ -363,6 +421,7 @@ module tb_scrunch;
   // wholly at or after F. The model's first sample of each such pass is checked against k0.
   bit first_due[MAX_BEAMS][4];
   longint first_want[MAX_BEAMS][4];
+  longint first_end[MAX_BEAMS][4];  // last native of the wanted sample
 
   task automatic expect_first(int beams, longint frame, bit [3:0] passes);
     for (int b = 0; b < beams; b++) begin
@@ -372,17 +431,44 @@ module tb_scrunch;
           longint phi = b % size;
           first_due[b][p]  = 1'b1;
           first_want[b][p] = (frame - phi + size - 1) / size;
+          first_end[b][p]  = size * first_want[b][p] + phi + size - 1;
+        end
+      end
+    end
+  endtask
+
+  // Passes closed at frame close_at, after sending since enable_at, and enabled again at frame.
+  // The first sample is k0, or position 0 of the next block when k0 lies in the block that the
+  // close left open.
+  task automatic expect_return(int beam_lo, int beam_hi, longint enable_at, longint close_at,
+                               longint frame, bit [3:0] passes);
+    for (int b = beam_lo; b <= beam_hi; b++) begin
+      for (int p = 0; p < 4; p++) begin
+        if (passes[p]) begin
+          longint size = 1 << p;
+          longint phi = b % size;
+          longint c = phi << (10 - p);
+          longint k0 = (frame - phi + size - 1) / size;
+          longint last = (close_at - phi) / size - 1;
+          longint sent_from = (enable_at - phi + size - 1) / size;
+          first_due[b][p]  = 1'b1;
+          first_want[b][p] = k0;
+          if (last >= sent_from && (last + c) % 1024 != 1023 && (k0 + c) / 1024 == (last + c) / 1024)
+            first_want[b][p] = ((k0 + c) / 1024 + 1) * 1024 - c;
+          first_end[b][p] = size * first_want[b][p] + phi + size - 1;
         end
       end
     end
   endtask
 
   // RUN with pass 0 only, passes 1 to 3 enabled at a block boundary, passes 2 and 3 disabled
-  // and enabled again later, then STOP.
+  // and enabled again later, then STOP. The disable comes before pass 3 has completed its first
+  // sample in beams 1 to 7, so only the blocks that hold a sample stay closed.
   task automatic add_enable_run(longint first, int frames, int beams);
     longint enable_at = (first + 1023) / 1024 * 1024;
-    longint disable_at = enable_at + 40;
+    longint disable_at = enable_at + 8;
     longint again_at = enable_at + 72;
+    add_run_command();
     for (int b = 0; b < beams; b++) begin
       beam_pass_en[b] = 4'b0001;
       new_live_pattern(b);
@@ -405,9 +491,109 @@ module tb_scrunch;
         end
         add_spectrum(b, n, start, 4'd0);
       end
-      if (n == again_at) expect_first(beams, again_at, 4'b1100);
+      if (n == again_at) expect_return(0, beams - 1, enable_at, disable_at, again_at, 4'b1100);
     end
     for (int b = 0; b < beams; b++) add_close(b, 4'hF);
+  endtask
+
+  // Every wanted first sample that ends by frame last must have been sent.
+  task automatic check_firsts(longint last);
+    for (int b = 0; b < MAX_BEAMS; b++) begin
+      for (int p = 0; p < 4; p++) begin
+        if (first_due[b][p] && first_end[b][p] <= last) begin
+          $error("model: beam %0d pass %0d sent no sample %0d after its return", b, p,
+                 first_want[b][p]);
+          errors++;
+        end
+        first_due[b][p] = 1'b0;
+      end
+    end
+  endtask
+
+  // REOPEN CASE
+  // Changes land on native block boundaries, as activations place them, with all passes on.
+  // BEAMS goes from 3 to 1 at frame 13,312 and back to 3 at 14,336, then to 2 at 15,360. Passes 2
+  // and 3 of beam 1 come back inside the blocks they closed and send again from native 15,361.
+  task automatic add_reopen_beams();
+    longint first = 48'd13312 - 40;
+    longint last = 48'd15380;
+    add_run_command();
+    for (int b = 0; b < 3; b++) begin
+      beam_pass_en[b] = 4'hF;
+      beam_active[b]  = 1'b1;
+      new_live_pattern(b);
+    end
+    for (longint n = first; n <= last; n++) begin
+      for (int b = 0; b < 3; b++) begin
+        bit [3:0] start = n == first ? 4'hF : 4'h0;
+        if (n == 48'd13312 && b >= 1) begin
+          add_close(b, 4'hF);
+          beam_active[b] = 1'b0;
+        end
+        if (n == 48'd14336 && b >= 1) begin
+          beam_active[b] = 1'b1;
+          start = 4'hF;
+        end
+        if (n == 48'd15360 && b == 2) begin
+          add_close(b, 4'hF);
+          beam_active[b] = 1'b0;
+        end
+        if (beam_active[b]) add_spectrum(b, n, start, 4'd0);
+      end
+      if (n == 48'd14336) expect_return(1, 2, first, 48'd13312, n, 4'hE);
+    end
+    for (int b = 0; b < 3; b++) begin
+      if (beam_active[b]) add_close(b, 4'hF);
+    end
+    check_firsts(last);
+  endtask
+
+  // PASS_EN goes from 1111 to 0011 at frame 12,288 and back at 13,312, where DEC_SUM1 changes as
+  // well. Beam 0's pass-2 block had ended and its pass 2 starts again at once; passes 2 and 3 of
+  // beam 2 send again from native 14,338; those of beam 1 and pass 3 of beam 0 stay held.
+  task automatic add_reopen_passes();
+    longint first = 48'd12288 - 24;
+    longint last = 48'd14360;
+    add_run_command();
+    for (int b = 0; b < 3; b++) begin
+      beam_pass_en[b] = 4'hF;
+      new_live_pattern(b);
+    end
+    for (longint n = first; n <= last; n++) begin
+      for (int b = 0; b < 3; b++) begin
+        bit [3:0] start = n == first ? 4'hF : 4'h0;
+        bit [3:0] start_cfg = 4'h0;
+        if (n == 48'd12288) begin
+          add_close(b, 4'b1100);
+          beam_pass_en[b] = 4'b0011;
+        end
+        if (n == 48'd13312) begin
+          beam_pass_en[b] = 4'hF;
+          beam_dec_sum[b][1] = !beam_dec_sum[b][1];
+          start = 4'b1110;
+          start_cfg = 4'b0010;
+        end
+        add_spectrum(b, n, start, start_cfg);
+      end
+      if (n == 48'd13312) begin
+        expect_return(0, 2, first, 48'd12288, n, 4'b1100);
+      end
+    end
+    for (int b = 0; b < 3; b++) add_close(b, 4'hF);
+    check_firsts(last);
+  endtask
+
+  // A RUN after the pass run starts beams 0 and 1 inside blocks that were still held at its STOP.
+  task automatic add_reopen_rerun();
+    longint first = 48'd12288 + 100;
+    longint last = first + 60;
+    add_run_command();
+    expect_first(2, first, 4'hF);
+    for (longint n = first; n <= last; n++) begin
+      for (int b = 0; b < 2; b++) add_spectrum(b, n, n == first ? 4'hF : 4'h0, 4'd0);
+    end
+    for (int b = 0; b < 2; b++) add_close(b, 4'hF);
+    check_firsts(last);
   endtask
 
   // DRIVER
@@ -418,6 +604,16 @@ module tb_scrunch;
 
   task automatic drive_item(int item);
     int beats = item_close[item] ? 1 : 128;
+    if (item_run[item]) begin
+      // RUN is taken only when the engine has drained.
+      ing_valid <= 1'b0;
+      repeat (2) @(posedge clk);
+      while (!scr_idle && !abort) @(posedge clk);
+      cfg_run_req <= 1'b1;
+      @(posedge clk);
+      cfg_run_req <= 1'b0;
+      return;
+    end
     for (int b = 0; b < beats && !abort; b++) begin
       while ($urandom_range(
           0, 99
@@ -491,6 +687,7 @@ module tb_scrunch;
   int seed;
   int beams;
   bit enable_case;
+  bit reopen_case;
   int reset_item;
   int lost_beats;
   longint first_segment_cycles;
@@ -506,9 +703,14 @@ module tb_scrunch;
     nodata_spectra = 0;
     cfg_start_spectra = 0;
     handed_cfg_spectra = 0;
-    for (int p = 0; p < 4; p++) sent_spectra[p] = 0;
-    ing_valid = 1'b0;
-    scr_ready = 1'b0;
+    for (int p = 0; p < 4; p++) begin
+      sent_spectra[p] = 0;
+      held_spectra[p] = 0;
+      resumed_spectra[p] = 0;
+    end
+    ing_valid   = 1'b0;
+    cfg_run_req = 1'b0;
+    scr_ready   = 1'b0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("GAP=%d", gap_percent)) gap_percent = 10;
     if (!$value$plusargs("STALL=%d", stall_percent)) stall_percent = 20;
@@ -516,6 +718,7 @@ module tb_scrunch;
     if (!$value$plusargs("BEAMS=%d", beams)) beams = 2;
     beams = beams < 4 ? 4 : beams > MAX_BEAMS ? MAX_BEAMS : beams;
     enable_case = $test$plusargs("ENABLE_CASE");
+    reopen_case = $test$plusargs("REOPEN_CASE");
     for (int b = 0; b < MAX_BEAMS; b++) begin
       for (int p = 0; p < 4; p++) begin
         since_clear[b][p] = 0;
@@ -523,6 +726,8 @@ module tb_scrunch;
         pending[b][p] = 1'b0;
         sent[b][p] = 1'b0;
         first_due[b][p] = 1'b0;
+        shut[b][p] = 1'b0;
+        was_held[b][p] = 1'b0;
       end
       beam_pass_en[b] = 4'hF;
       beam_dec_sum[b] = 3'($urandom);
@@ -536,12 +741,18 @@ module tb_scrunch;
       after_reset = 1'b1;
       for (int b = 0; b < MAX_BEAMS; b++) begin
         for (int p = 0; p < 4; p++) begin
-          if (first_due[b][p]) begin
+          if (first_due[b][p] && first_end[b][p] < 48'd1024 - 20 + 110) begin
             $error("model: beam %0d pass %0d sent no sample after its enable", b, p);
             errors++;
           end
         end
       end
+    end else if (reopen_case) begin
+      add_reopen_beams();
+      add_reopen_passes();
+      add_reopen_rerun();
+      reset_item  = n_items;
+      after_reset = 1'b1;
     end else begin
       // Runs across a block boundary, from zero, and high in the 48-bit index.
       add_run(48'd5 * 1024 - 37, 60, beams);
@@ -555,6 +766,8 @@ module tb_scrunch;
           since_enable[b][p] = 0;
           pending[b][p] = 1'b0;
           sent[b][p] = 1'b0;
+          shut[b][p] = 1'b0;
+          was_held[b][p] = 1'b0;
         end
       end
       add_run(48'hFFFF_FFFF_FF00 - 13, 40, beams);
@@ -570,12 +783,12 @@ module tb_scrunch;
       begin
         for (int i = 0; i < reset_item && !abort; i++) begin
           drive_item(i);
-          if (!abort && !item_close[i]) spectra_in++;
+          if (!abort && !item_close[i] && !item_run[i]) spectra_in++;
         end
       end
       begin
-        // The pass enable case checks every beat, so it resets only after the last one.
-        while (expected.size() > (enable_case ? 0 : 20000)) @(posedge clk);
+        // The directed cases check every beat, so they reset only after the last one.
+        while (expected.size() > (enable_case || reopen_case ? 0 : 20000)) @(posedge clk);
         abort = 1'b1;
       end
     join
@@ -600,7 +813,16 @@ module tb_scrunch;
         "items %0d, spectra per pass %0d %0d %0d %0d, no-data %0d, configuration starts %0d (%0d handed on), beats %0d, %0d lost to the reset, errors %0d",
         n_items, sent_spectra[0], sent_spectra[1], sent_spectra[2], sent_spectra[3],
         nodata_spectra, cfg_start_spectra, handed_cfg_spectra, out_count, lost_beats, errors);
-    if (!enable_case && (cfg_start_spectra == 0 || handed_cfg_spectra == 0)) begin
+    $display(
+        "spectra held in closed blocks per pass %0d %0d %0d %0d, sent again from the next block %0d %0d %0d %0d",
+        held_spectra[0], held_spectra[1], held_spectra[2], held_spectra[3], resumed_spectra[0],
+        resumed_spectra[1], resumed_spectra[2], resumed_spectra[3]);
+    if (reopen_case && (held_spectra[2] == 0 || held_spectra[3] == 0 || resumed_spectra[2] == 0 ||
+                        resumed_spectra[3] == 0)) begin
+      $error("passes 2 and 3 were not both held and sent again");
+      errors++;
+    end
+    if (!enable_case && !reopen_case && (cfg_start_spectra == 0 || handed_cfg_spectra == 0)) begin
       $error("no configuration start, or none handed on from a mixed sample");
       errors++;
     end
