@@ -144,6 +144,15 @@ pass-0, 32 pass-1, 16 pass-2 and 8 pass-3 jobs at 64 beams. A decimated
 sample can straddle a native block boundary, so scrunch carries unpaired
 samples across blocks.
 
+A decimated block can be closed by a removal and met again by a return
+inside it. scrunch keeps it closed with a shut flag per (beam, pass), set by
+a close that finds the block open. While a pass is shut, each sample it
+would send is compared with the block number still held in its close mark,
+and samples of the closed block are dropped. The data start that the close
+left pending is then sent with position 0 of the next block, so the writer
+never opens a block twice. The compare adds six cycles to a spectrum that
+completes a sample of a shut pass, and none to any other.
+
 tree1 computes the first five stages inside each subband. In passes 1 to 3
 only subband trials 16 to 31 are wanted, and the butterflies feeding only
 lower trials are skipped, which cuts a tree from 160 to 96 cycles. The

@@ -10,7 +10,7 @@ architecture carries every fix, and *Izmir-SPS architecture notes* and
 revised architecture added rows R15 to R20. A third, of four changes made after
 the design was built (the STOP drain on unit emptiness, the hard-shed kill in the
 fetcher, buffer identity by block bits and the run of dropped slots in ingest),
-added rows R21 to R28, and four of those are not fixed yet.
+added rows R21 to R28, and three of those are not fixed yet.
 
 .. list-table::
    :header-rows: 1
@@ -257,5 +257,13 @@ added rows R21 to R28, and four of those are not fixed yet.
        and opened again by the return, so the block gets two jobs and two
        summaries.
      - moderate
-     - None yet. Listed in the README known issues.
-     - Not tested
+     - Fixed in scrunch. A close that finds the block of its (beam, pass) open
+       shuts the pass, and a later sample of it is compared with the closed
+       block's number in the close marks. Samples of the closed block are not
+       sent, so the start carried from the close lands on position 0 of the
+       next block. RUN clears the flags. The rule is in the specification
+       (Valid data). No top-level test runs the case.
+     - ``scrunch_reopen`` (removal and return on native block boundaries at
+       frames 13,312 and 14,336, and a ``PASS_EN`` change at 12,288 and
+       13,312, where the held blocks end within about one native block),
+       ``scrunch_pass_enable``

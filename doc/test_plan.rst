@@ -53,7 +53,9 @@ Unit tests
        of dropped slots up to the limit of 65,536
    * - scrunch
      - phases of every beam and pass, average and sum modes, straddling
-       samples across native blocks, data starts and close tokens
+       samples across native blocks, data starts and close tokens, returns
+       of a beam or pass inside a closed block, and RUN after a block was
+       left closed
    * - tree1
      - random rows against a direct tree model for each pass, cycles per tree
        (160 pass 0, 96 decimated), trial 0 against the plain sum, restart

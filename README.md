@@ -173,9 +173,10 @@ two data corruption faults are known (the first two lines), and `make pnr` does 
 - Spectra dropped into a run that still waits when STOP is written are discarded with the run,
   so they never reach `CNT_DROPPED` and DROP is not raised (design review R27, not tested).
   Counting drops from ingest's arrival pulse would settle it.
-- A decimated block closed by a removal of its beam or pass and opened again by its return
-  within the same block gets a second job and a second summary (design review R28, not
-  tested).
+- A decimated block closed by a removal of its beam or pass stays closed when the beam or
+  pass returns inside it, and the return begins at the next block (design review R28). This
+  is tested on scrunch alone (`scrunch_reopen`). No top-level test checks the jobs and
+  summaries of such a block.
 - Ingest keeps the slots of spectra dropped while its order is full as one run of slots
   (see the specification, Input and framing). A dropped spectrum whose beam lies above the
   run's top beam, or whose slots would take the run past 65,536, gets no place, so a frame
