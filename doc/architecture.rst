@@ -229,6 +229,44 @@ no output, and the upper half frees only as the last drain round passes.
 A tile's turnaround is therefore about 5,400 to 5,800 cycles against 5,120
 of compute, which the budget below includes.
 
+Carry fence
+-----------
+
+A job's carry reads wait until every carry write of the job before it in
+its (beam, pass) has had its write response. detrend ends a job with live
+rows once boxcar has taken the last detrend beat of the job's last
+record, or once a killed job has taken its last tile. boxcar passes that
+beat on only to the writer, which queues the record's burst before it
+takes the first beat. It then offers the job's tag to wdma on ``dt_end_*``. wdma puts
+the tag into its in-order response queue behind that record's burst, as
+an entry with no AXI burst, and sends a fence event with the tag when the
+entry reaches the head. Every carry write uses ID 0 and the responses
+return in order, so the event follows the last response of the job. Jobs
+pass through the back end one at a time, so the event's error bit is the
+OR of every carry write response since the fence event before it.
+
+sched marks a tag as fenced (its fence event still owed) when a job with
+live rows starts in it, and clears the mark at the tag's fence event. A
+tag is not reused while it is marked. A job that starts warm while job
+m - 1 of its stream is marked waits on that tag. Its bit in
+``wait_mask`` holds rdma's carry walker, which tests it after the cold
+and kill tests, so a cold or killed job never waits. The fence event
+clears the wait and, if its error bit is set, sets the job's
+``cold_mask`` bit at the same clock edge, so no carry read of the job is
+ever issued and every record of it leaves as a cold marker. If no later
+job of the stream has started by the time of an error event, the
+stream's cold flag is set instead and the next job starts cold. No job
+starts in a cycle with a fence event.
+
+Every job with live rows sends exactly one fence event, killed jobs
+included, so a marked tag is always released. A fence event names a tag,
+and the tag is not reused until then, so a late event of a killed job
+cannot release a later job of the same stream. The fence depends only on
+the previous job's back end and on write responses, never on the
+waiting job, so it cannot deadlock. A long hold of write responses holds
+the waiting job's carry walker and, behind it, the carry reads of later
+jobs, but not tile reads.
+
 STOP drain
 ----------
 
@@ -259,13 +297,15 @@ high in the same cycle. STATUS.DRAINED is that same AND.
    * - ``t2_idle``
      - no tile in either buffer and no fill beat
    * - ``dt_idle``
-     - no job descriptor, round, carry record or carry write
+     - no job descriptor, round, carry record, carry write or job end
+       owed to wdma
    * - ``bx_idle``
      - no job descriptor, round, event or carry write
    * - ``cd_idle``
      - no job, record, summary or SHED summary waiting or being sent
    * - sched
-     - no queued or running job, open block, shed notice or kill
+     - no queued or running job, open block, shed notice, kill or fence
+       event owed
 
 Every level shows its unit's state of the cycle before. An item handed
 from one unit to the next is held by the sender in the cycle of the
@@ -464,7 +504,8 @@ low. Widths come from ``rtl/izs_defs.vh``.
    * - ``cold_mask``
      - sched, rdma
      - level
-     - tags of started jobs made cold by the kill of the job before
+     - tags of started jobs made cold by the kill or the failed carry
+       write of the job before
    * - ``*_idle``
      - every unit, sched
      - level
@@ -499,10 +540,24 @@ low. Widths come from ``rtl/izs_defs.vh``.
      - valid, ready
      - carry record write beats with their address, detrend's beats
        arriving as ``dt_cw_*``
-   * - ``cwerr_*``
+   * - ``dt_end_*``
+     - detrend, wdma
+     - valid, ready
+     - tag of a job with live rows whose last carry write has been handed
+       on
+   * - ``fence_*``
      - wdma, sched
      - pulse
-     - carry write failed, next job of that (beam, pass) starts cold
+     - every carry write of a tag has had its response, with the OR of
+       their errors
+   * - ``wait_mask``
+     - sched, rdma
+     - level
+     - tags whose carry reads wait for the fence event of the job before
+   * - ``cwerr_*``
+     - wdma
+     - pulse
+     - a carry write failed, seen only by testbench monitors
    * - ``m_axis_cand_*``
      - cand, port
      - valid, ready

@@ -674,7 +674,14 @@ Where requests meet
        its buffer now belongs to block m + 4. No order between the two
        events is assumed.
    * - Carry record write and the next read of the same record
-     - The read is issued only after the write's response.
+     - The read is issued only after the write's response. A job issues
+       no carry read until every carry write of the previous job of its
+       (beam, pass) has had its response. Its tile reads do not wait.
+   * - Carry write error response after the next job of that (beam, pass)
+       has started
+     - The next job is cold all the same. It has issued no carry read, so
+       every record of it reaches the back end as a cold marker and the
+       job is COLD.
    * - SHED summary and job record groups
      - A SHED summary leaves between record groups, never inside one.
        Its place among the groups is free.
@@ -1103,7 +1110,9 @@ Live rows of a job
 Cold start
    A job starts its carries empty (cold) if a data start lies in its own
    block, or if the previous job of its (beam, pass) was shed, skipped or
-   does not exist, or if a carry write of the previous job failed.
+   does not exist, or if a carry write of the previous job failed. The
+   last case does not depend on when the write's response returns,
+   because the job's carry reads wait for it.
 
 COLD flag
    Set if some searched trial began the job with a detrend chain that had
@@ -1360,7 +1369,8 @@ Errors
      - Both jobs that read the buffer (m and m + 1) are MEM_ERR. Their
        tiles are searched with the data the reads return.
    * - Write error on a carry record
-     - The next job of that (beam, pass) starts cold.
+     - The next job of that (beam, pass) starts cold, whenever the error
+       response returns (see Where requests meet).
    * - Output stall
      - The back end stops. Ingest continues, and a long stall ends in
        shedding.
