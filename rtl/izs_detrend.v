@@ -98,6 +98,11 @@ module izs_detrend #(
     output wire [`IZS_AXI_DATA_W-1:0] dt_cw_data,
     output wire                       dt_cw_drop,
 
+    // JOB END TO THE WRITER
+    output wire                  dt_end_valid,
+    input  wire                  dt_end_ready,
+    output wire [`IZS_TAG_W-1:0] dt_end_tag,
+
     output wire busy_back,
 
     // STATUS
@@ -142,9 +147,11 @@ module izs_detrend #(
   wire                   job_killed;
   wire                   job_kill_done;
   wire                   store_done;
+  wire                   job_end;
+  reg                    end_pend_reg;  // job end owed to the writer
 
   // Every descriptor passes on to the candidate unit; only a job with live rows waits for tiles.
-  assign dt_jd_valid = jd_valid && !job_active_reg && state_reg == ST_IDLE;
+  assign dt_jd_valid = jd_valid && !job_active_reg && !end_pend_reg && state_reg == ST_IDLE;
   wire jd_take = dt_jd_valid && dt_jd_ready;
 
   assign jd_ready = jd_take;
@@ -181,7 +188,7 @@ module izs_detrend #(
         if (tile_end) begin
           job_tiles_reg <= job_tiles_reg + 6'd1;
         end
-        if ((store_done && round_job_end_reg) || job_kill_done) begin
+        if (job_end) begin
           job_active_reg <= 1'b0;
         end
       end
@@ -224,6 +231,25 @@ module izs_detrend #(
       kill_tiles_reg[kill_tag] <= kill_tiles;
     end
   end
+
+  // JOB END
+  // The end goes to the writer after boxcar has taken the last beat of the job's last record,
+  // which the writer accepts only once that record's burst is queued, so the end follows every
+  // carry write of the job in the writer's response order.
+  assign job_end = (store_done && round_job_end_reg) || job_kill_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      end_pend_reg <= 1'b0;
+    end else if (job_end) begin
+      end_pend_reg <= 1'b1;
+    end else if (dt_end_ready) begin
+      end_pend_reg <= 1'b0;
+    end
+  end
+
+  assign dt_end_valid = end_pend_reg;
+  assign dt_end_tag   = job_tag_reg;
 
   // ROUND
   reg [4:0] round_tile_reg;
@@ -486,8 +512,8 @@ module izs_detrend #(
     if (!rst_n) begin
       dt_idle_reg <= 1'b1;
     end else begin
-      dt_idle_reg <= !job_active_reg && state_reg == ST_IDLE && inflight_reg == {INFLIGHT_W{1'b0}} &&
-          !out_valid;
+      dt_idle_reg <= !job_active_reg && !end_pend_reg && state_reg == ST_IDLE &&
+          inflight_reg == {INFLIGHT_W{1'b0}} && !out_valid;
     end
   end
 

@@ -31,7 +31,10 @@ module izs_detrend_chk (
     input logic dt_cw_ready,
     input logic [255+45:0] dt_cw_payload,
     input logic dt_jd_valid,
-    input logic dt_jd_ready
+    input logic dt_jd_ready,
+    input logic dt_end_valid,
+    input logic dt_end_ready,
+    input logic [`IZS_TAG_W-1:0] dt_end_tag
 );
 
   localparam [2:0] ST_RUN = 3'd2;
@@ -84,6 +87,15 @@ module izs_detrend_chk (
 
   wire unused_cr = cr_valid ^ cr_ready;
 
+  // JOB END
+  // The job end is held until the writer takes it, and the next job's descriptor waits for it.
+  assert_end_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dt_end_valid && !dt_end_ready |=> dt_end_valid && $stable(dt_end_tag));
+
+  assert_end_before_next :
+  assert property (@(posedge clk) disable iff (!rst_n) dt_end_valid |-> !dt_jd_valid);
+
 endmodule
 
 bind izs_detrend izs_detrend_chk u_izs_detrend_chk (
@@ -123,5 +135,8 @@ bind izs_detrend izs_detrend_chk u_izs_detrend_chk (
     .dt_cw_ready(dt_cw_ready),
     .dt_cw_payload({dt_cw_addr, dt_cw_lane, dt_cw_beat, dt_cw_data}),
     .dt_jd_valid(dt_jd_valid),
-    .dt_jd_ready(dt_jd_ready)
+    .dt_jd_ready(dt_jd_ready),
+    .dt_end_valid(dt_end_valid),
+    .dt_end_ready(dt_end_ready),
+    .dt_end_tag(dt_end_tag)
 );

@@ -75,6 +75,9 @@ module tb_back;
   logic [1:0] dt_cw_beat;
   logic [255:0] dt_cw_data;
   logic dt_cw_drop;
+  logic dt_end_valid;
+  logic dt_end_ready = 0;
+  logic [3:0] dt_end_tag;
 
   logic cw_valid, cw_ready;
   logic [39:0] cw_addr;
@@ -197,6 +200,9 @@ module tb_back;
       .dt_cw_beat(dt_cw_beat),
       .dt_cw_data(dt_cw_data),
       .dt_cw_drop(dt_cw_drop),
+      .dt_end_valid(dt_end_valid),
+      .dt_end_ready(dt_end_ready),
+      .dt_end_tag(dt_end_tag),
       .busy_back(busy_back)
   );
 
@@ -939,6 +945,35 @@ module tb_back;
     end
   end
 
+  // JOB ENDS TO THE WRITER
+  // Every job with live rows ends once, in job order, killed jobs included. A job that was not
+  // killed ends only after the first beat of its last carry record has been taken.
+  int end_index = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) dt_end_ready <= mode == 8 || $urandom_range(0, 2) != 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dt_end_valid && dt_end_ready) begin
+      while (end_index < jobs.size() && !jobs[end_index].any_live) end_index++;
+      if (end_index >= jobs.size() || dt_end_tag != 4'(jobs[end_index].tag)) begin
+        $error("job end of tag %0d out of order", dt_end_tag);
+        errors++;
+      end else begin
+        automatic int m = end_index;
+        automatic int due = 32 * tiles_sent(m);
+        automatic int got = stored.exists(m) ? stored[m] : 0;
+        if (!killed(m) && !(got == due || (got == due - 1 && record_beat != 0))) begin
+          $error("job end of job %0d with %0d of %0d carry records begun", m,
+                 got + int'(record_beat != 0), due);
+          errors++;
+        end
+      end
+      end_index++;
+    end
+  end
+
   // EXPECTED RECORDS
   typedef struct {
     logic [127:0] data;
@@ -1224,6 +1259,7 @@ module tb_back;
     job_mem_err.delete();
     shed_blocks.delete();
     jc_index = 0;
+    end_index = 0;
     jobs_summarized = 0;
     samples_seen = 0;
     events_seen = 0;
@@ -1286,7 +1322,7 @@ module tb_back;
     fork
       begin
         while (!all_stored() || expected.size() != 0 || records.size() != 0 ||
-               jc_index < jobs.size() || sheds_pending())
+               jc_index < jobs.size() || sheds_pending() || dt_end_valid)
           @(posedge clk);
       end
       begin
@@ -1299,6 +1335,18 @@ module tb_back;
       end
     join_any
     repeat (10) @(posedge clk);
+    begin
+      automatic int live = 0;
+      automatic int ends_due = 0;
+      foreach (jobs[n]) if (jobs[n].any_live) live++;
+      ends_due = end_index;
+      while (ends_due < jobs.size() && !jobs[ends_due].any_live) ends_due++;
+      if (ends_due != jobs.size()) begin
+        $error("job ends reached job %0d of %0d (%0d with live rows)", end_index, jobs.size(),
+               live);
+        errors++;
+      end
+    end
     if (mode == 7 && input_stalled == 0) begin
       $error("the output stall never reached the input");
       errors++;
