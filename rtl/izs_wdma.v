@@ -54,6 +54,14 @@ module izs_wdma #(
     output wire [    `IZS_BEAM_W-1:0] cwerr_beam,
     output wire [                1:0] cwerr_pass,
 
+    // CARRY FENCE
+    input  wire                  job_end_valid,
+    output wire                  job_end_ready,
+    input  wire [`IZS_TAG_W-1:0] job_end_tag,
+    output wire                  fence_valid,
+    output wire [`IZS_TAG_W-1:0] fence_tag,
+    output wire                  fence_err,
+
     // MEMORY WRITE ADDRESS
     output wire [`IZS_AXI_ID_W-1:0] m_axi_awid,
     output wire [  `IZS_ADDR_W-1:0] m_axi_awaddr,
@@ -599,6 +607,12 @@ module izs_wdma #(
       .cwerr_valid(cwerr_valid),
       .cwerr_beam(cwerr_beam),
       .cwerr_pass(cwerr_pass),
+      .job_end_valid(job_end_valid),
+      .job_end_ready(job_end_ready),
+      .job_end_tag(job_end_tag),
+      .fence_valid(fence_valid),
+      .fence_tag(fence_tag),
+      .fence_err(fence_err),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(m_axi_awlen),

@@ -47,6 +47,14 @@ module izs_wdma_burst #(
     output wire [    `IZS_BEAM_W-1:0] cwerr_beam,
     output wire [                1:0] cwerr_pass,
 
+    // CARRY FENCE
+    input  wire                  job_end_valid,
+    output wire                  job_end_ready,
+    input  wire [`IZS_TAG_W-1:0] job_end_tag,
+    output wire                  fence_valid,
+    output wire [`IZS_TAG_W-1:0] fence_tag,
+    output wire                  fence_err,
+
     // MEMORY WRITE ADDRESS
     output wire [`IZS_AXI_ID_W-1:0] m_axi_awid,
     output wire [  `IZS_ADDR_W-1:0] m_axi_awaddr,
@@ -320,16 +328,23 @@ module izs_wdma_burst #(
   assign m_axi_wstrb  = {32{1'b1}};
 
   // RESPONSE TRACKING
-  // {marker, carry, last_buf, beam, pass, slot}
+  // {marker, carry, last_buf, beam, pass, slot}, with the tag in the beam field of a job end
   localparam BT_W = 3 + BEAM_W + 2 + 2;
+  localparam TAG_W = `IZS_TAG_W;
   wire bt_valid;
   wire bt_pop;
   wire [BT_W-1:0] bt_head;
   wire [5:0] bt_level;
   reg [BT_W-1:0] bt_word;
+  wire cmd_mark_push = cmd_load && cmd_marker;
+  wire end_push = job_end_valid && b_room && !carry_go && !block_go && !cmd_mark_push && rst_n;
+
+  assign job_end_ready = end_push;
 
   always @* begin
-    if (carry_go) begin
+    if (end_push) begin
+      bt_word = {3'b110, {(BEAM_W - TAG_W) {1'b0}}, job_end_tag, 4'd0};
+    end else if (carry_go) begin
       bt_word = {3'b010, carry_rel_page[13:8], carry_rel_page[7:6], 2'b00};
     end else if (block_go) begin
       bt_word = {2'b00, burst_last_buf, fl_beam_reg, fl_pass_reg, seg_slot};
@@ -344,7 +359,7 @@ module izs_wdma_burst #(
   ) u_bt_q (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(carry_go || block_go || (cmd_load && cmd_marker)),
+      .s_valid(carry_go || block_go || cmd_mark_push || end_push),
       .s_ready(b_room),
       .s_data(bt_word),
       .m_valid(bt_valid),
@@ -364,10 +379,11 @@ module izs_wdma_burst #(
   wire [BP_W+1:0] bt_buf = {bt_beam[BW-1:0], bt_pass, bt_slot};
   wire b_bad = m_axi_bresp[1];
   wire b_take = bt_valid && !bt_marker && m_axi_bvalid && (!bt_last_buf || done_ready);
-  wire mark_take = bt_valid && bt_marker && done_ready;
+  wire mark_take = bt_valid && bt_marker && !bt_carry && done_ready;
+  wire end_take = bt_valid && bt_marker && bt_carry;
 
   assign m_axi_bready = bt_valid && !bt_marker && (!bt_last_buf || done_ready) && rst_n;
-  assign bt_pop = b_take || mark_take;
+  assign bt_pop = b_take || mark_take || end_take;
 
   reg [STREAMS*4-1:0] buf_err_reg;
   wire buf_err = buf_err_reg[bt_buf] || (b_take && b_bad);
@@ -401,5 +417,33 @@ module izs_wdma_burst #(
   assign cwerr_valid = cwerr_valid_reg;
   assign cwerr_beam  = cwerr_beam_reg;
   assign cwerr_pass  = cwerr_pass_reg;
+
+  // CARRY FENCE
+  // Jobs reach the writer one after another, so the errors since the last job end are the job's.
+  reg carry_err_reg;
+  reg fence_valid_reg;
+  reg [TAG_W-1:0] fence_tag_reg;
+  reg fence_err_reg;
+  wire carry_bad = b_take && b_bad && bt_carry;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      carry_err_reg   <= 1'b0;
+      fence_valid_reg <= 1'b0;
+    end else begin
+      fence_valid_reg <= end_take;
+      if (end_take) begin
+        carry_err_reg <= 1'b0;
+      end else if (carry_bad) begin
+        carry_err_reg <= 1'b1;
+      end
+    end
+    fence_tag_reg <= bt_beam[TAG_W-1:0];
+    fence_err_reg <= carry_err_reg;
+  end
+
+  assign fence_valid = fence_valid_reg;
+  assign fence_tag   = fence_tag_reg;
+  assign fence_err   = fence_err_reg;
 
 endmodule

@@ -80,6 +80,12 @@ module tb_wdma;
   logic cwerr_valid;
   logic [5:0] cwerr_beam;
   logic [1:0] cwerr_pass;
+  logic job_end_valid = 0;
+  logic job_end_ready;
+  logic [3:0] job_end_tag = 0;
+  logic fence_valid;
+  logic [3:0] fence_tag;
+  logic fence_err;
   logic [ID_W-1:0] awid;
   logic [ADDR_W-1:0] awaddr;
   logic [7:0] awlen;
@@ -151,6 +157,12 @@ module tb_wdma;
       .cwerr_valid(cwerr_valid),
       .cwerr_beam(cwerr_beam),
       .cwerr_pass(cwerr_pass),
+      .job_end_valid(job_end_valid),
+      .job_end_ready(job_end_ready),
+      .job_end_tag(job_end_tag),
+      .fence_valid(fence_valid),
+      .fence_tag(fence_tag),
+      .fence_err(fence_err),
       .m_axi_awid(awid),
       .m_axi_awaddr(awaddr),
       .m_axi_awlen(awlen),
@@ -235,6 +247,26 @@ module tb_wdma;
   int acked[MAX_BEAMS][4][4];
   bit err_acc[MAX_BEAMS][4][4];
   int cwerr_q[$];
+
+  // CARRY FENCE MODEL
+  // Carry records are numbered in the order their last beat is taken. A job end covers every
+  // record numbered before it, and its fence must follow the last of their responses with the
+  // OR of their errors.
+  typedef struct {
+    int tag;
+    int first;
+    int count;
+  } job_end_t;
+  job_end_t fence_q[$];
+  bit carry_b_err[$];  // error of each carry record's response, in order
+  int carry_taken = 0;  // carry records with their last beat taken
+  int job_first = 0;  // first record of the job being sent
+  int job_ends = 0;
+  int fences = 0;
+  int fence_errs = 0;
+  int next_job_tag = 0;
+  bit fence_mode = 0;
+  int job_end_pct = 0;
   int wr_err_b = 0;
   int wr_err_events = 0;
   int done_events = 0;
@@ -500,6 +532,26 @@ module tb_wdma;
     end
     carry_end_q.push_back(cycle);
     carry_sent++;
+    carry_taken++;
+  endtask
+
+  // JOB END DRIVER
+  task automatic send_job_end();
+    job_end_t e;
+    @(negedge clk);
+    job_end_valid = 1;
+    job_end_tag = 4'(next_job_tag);
+    // ready depends on valid, so it is sampled at the clock edge
+    do @(posedge clk); while (!job_end_ready);
+    job_end_valid <= 0;
+    if (x_idle) job_end_tag <= 'x;
+    e.tag = next_job_tag;
+    e.first = job_first;
+    e.count = carry_taken - job_first;
+    fence_q.push_back(e);
+    job_first = carry_taken;
+    next_job_tag = (next_job_tag + 1) % 16;
+    job_ends++;
   endtask
 
   // RESET IN MID-TRAFFIC
@@ -527,6 +579,10 @@ module tb_wdma;
       end
     end
     cwerr_q.delete();
+    fence_q.delete();
+    carry_b_err.delete();
+    carry_taken = 0;
+    job_first = 0;
     aw_q.delete();
     aw_len_q.delete();
     wr_err_b = 0;
@@ -566,6 +622,7 @@ module tb_wdma;
         if (a >= CARRY_BASE) begin
           rel = (a - CARRY_BASE) >> 8;
           if (bresp[1]) cwerr_q.push_back(int'(rel >> 10));
+          carry_b_err.push_back(bresp[1]);
         end else begin
           int beam;
           int pass;
@@ -579,6 +636,31 @@ module tb_wdma;
         end
       end
       if (ev_wr_err) wr_err_events++;
+      if (fence_valid) begin
+        if (fence_q.size() == 0) begin
+          $error("fence event with no job end");
+          errors++;
+        end else begin
+          job_end_t e;
+          bit err;
+          e = fence_q.pop_front();
+          err = 0;
+          if (carry_b_err.size() < e.first + e.count) begin
+            $error("fence of tag %0d before the last response of its %0d records", e.tag,
+                   e.count);
+            errors++;
+          end else begin
+            for (int k = e.first; k < e.first + e.count; k++) err |= carry_b_err[k];
+          end
+          if (int'(fence_tag) != e.tag || fence_err !== err) begin
+            $error("fence tag %0d error %0d, expected tag %0d error %0d", fence_tag, fence_err,
+                   e.tag, err);
+            errors++;
+          end
+          fences++;
+          if (fence_err) fence_errs++;
+        end
+      end
       if (cwerr_valid) begin
         int expect_bp;
         if (cwerr_q.size() == 0) begin
@@ -740,6 +822,7 @@ module tb_wdma;
     if ($test$plusargs("XIDLE")) x_idle = 1;
     if ($test$plusargs("WB_HOLD")) wb_hold = 1;
     if ($test$plusargs("TURNS")) turns_mode = 1;
+    if ($test$plusargs("FENCE")) fence_mode = 1;
     void'($urandom(seed));
     if (x_idle) begin
       t1_unknown();
@@ -761,6 +844,16 @@ module tb_wdma;
       u_mem.wr_lat_min = 5;
       u_mem.wr_lat_max = 300;
       u_mem.wr_err_pct = 3;
+      job_end_pct = 30;
+    end
+    if (fence_mode) begin
+      // +FENCE: write responses held up to 3,000 cycles and frequent errors, with a job end after
+      // most records and some job ends with no record at all (a killed job)
+      n_carry = 120;
+      job_end_pct = 60;
+      u_mem.wr_lat_min = 200;
+      u_mem.wr_lat_max = 3000;
+      u_mem.wr_err_pct = 15;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1;
@@ -828,7 +921,11 @@ module tb_wdma;
           repeat ($urandom % 200) @(posedge clk);
           while (carry_pause) @(posedge clk);
           carry_busy = 1;
+          if (fence_mode && ($urandom % 8) == 0) send_job_end();
           send_carry();
+          if (int'($urandom % 100) < job_end_pct || (i == n_carry - 1 && job_end_pct > 0)) begin
+            send_job_end();
+          end
           carry_busy = 0;
         end
         carry_done = 1;
@@ -840,7 +937,7 @@ module tb_wdma;
       end
     join_any
     while (!(driver_done && carry_done)) @(posedge clk);
-    while (!queues_empty() || aw_q.size() != 0) begin
+    while (!queues_empty() || aw_q.size() != 0 || fence_q.size() != 0) begin
       @(posedge clk);
       if (cycle > 3000000) $fatal(1, "watchdog: events still due after %0d cycles", cycle);
     end
@@ -867,6 +964,16 @@ module tb_wdma;
       errors++;
     end
     if (u_mem.protocol_errors != 0) errors++;
+    if (job_end_pct > 0 && (job_ends < 10 || fences != job_ends)) begin
+      $error("%0d job ends, %0d fence events", job_ends, fences);
+      errors++;
+    end
+    if (fence_mode && fence_errs == 0) begin
+      $error("no fence event with an error");
+      errors++;
+    end
+    if (fence_mode) $display("wdma: %0d job ends, %0d fences, %0d with an error", job_ends, fences,
+                             fence_errs);
     if (turns_mode) begin
       $display("wdma: %0d carry turns between groups, %0d group starts after a carry, %0d carry records inside a group",
                turns_taken, starts_checked, mid_group_carries);

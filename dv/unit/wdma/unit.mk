@@ -12,3 +12,5 @@ TESTS += wdma_wb_hold
 $(eval $(call sim_test,wdma_wb_hold,dv/unit/wdma/files.f,tb_wdma,+RANDOM +WB_HOLD))
 TESTS += wdma_turns
 $(eval $(call sim_test,wdma_turns,dv/unit/wdma/files.f,tb_wdma,+TURNS))
+TESTS += wdma_fence
+$(eval $(call sim_test,wdma_fence,dv/unit/wdma/files.f,tb_wdma,+RANDOM +FENCE))
