@@ -31,10 +31,10 @@ module izs_sched #(
     input  wire                   wb_wr_err,
     input  wire [ `IZS_SNR_W-1:0] wb_snr_thr,
 
-    // CARRY WRITE ERRORS
-    input wire                   cwerr_valid,
-    input wire [`IZS_BEAM_W-1:0] cwerr_beam,
-    input wire [            1:0] cwerr_pass,
+    // CARRY FENCE
+    input wire                  fence_valid,
+    input wire [`IZS_TAG_W-1:0] fence_tag,
+    input wire                  fence_err,
 
     // TILE COMMANDS
     output wire                   tc_valid,
@@ -85,6 +85,7 @@ module izs_sched #(
     // HARD SHED TO THE FETCHER
     output wire [(1<<`IZS_TAG_W)-1:0] hk_mask,
     output wire [(1<<`IZS_TAG_W)-1:0] cold_mask,
+    output wire [(1<<`IZS_TAG_W)-1:0] wait_mask,
 
     // UNIT STATUS
     input wire ing_idle,
@@ -138,6 +139,7 @@ module izs_sched #(
   reg [TAGS-1:0] tag_run_reg;  // holding its buffers, tiles still to fill
   reg [TAGS-1:0] tag_killed_reg;
   reg [TAGS-1:0] kill_pend_reg;
+  reg [TAGS-1:0] owed_reg;  // fence event still to come
   reg [JS_W-1:0] tag_job_reg[0:TAGS-1];
   reg [1:0] tag_gen_reg[0:TAGS-1];
   reg [TILE_CNT_W-1:0] tag_sent_reg[0:TAGS-1];  // tile commands accepted
@@ -469,7 +471,8 @@ module izs_sched #(
   wire job_sent = tile_sent && (cur_tile_reg == 5'd31 || cur_killed);
 
   assign start_job = !jd_valid_reg && !tc_valid_reg && rel_valid && head_queued &&
-                     !tag_busy_reg[next_tag_reg] && !walk_hold && !ev_take && !open_second_reg;
+                     !tag_busy_reg[next_tag_reg] && !owed_reg[next_tag_reg] && !walk_hold &&
+                     !ev_take && !open_second_reg && !fence_valid;
   assign start_skip = !head_any_live;
 
   reg [7:0] head_flags;
@@ -657,6 +660,65 @@ module izs_sched #(
 
   assign hk_mask = hk_mask_reg;
 
+  // CARRY FENCE
+  // A tag whose job has live rows owes a fence event, sent once every carry write of the job has
+  // its response. A job that starts warm while job m - 1 of its stream owes one waits on that tag,
+  // and the fence event either releases it or, after a write error, makes it cold.
+  reg [TAGS-1:0] succ_seen_reg;  // a later job of the tag's stream has started
+  reg [TAGS-1:0] wait_reg;
+  reg [TAG_W-1:0] wait_on_reg[0:TAGS-1];
+  wire [3:0] pred_blk = head_blk[3:0] - 4'd1;
+  wire [JS_W-1:0] pred_job = {head_sp, pred_blk[1:0]};
+  reg pred_hit;
+  reg [TAG_W-1:0] pred_tag;
+  reg [TAGS-1:0] stream_owed;
+
+  always @* begin
+    pred_hit = 1'b0;
+    pred_tag = {TAG_W{1'b0}};
+    for (t = 0; t < TAGS; t = t + 1) begin
+      stream_owed[t] = owed_reg[t] && tag_job_reg[t][JS_W-1:2] == head_sp;
+      if (owed_reg[t] && tag_job_reg[t] == pred_job && tag_gen_reg[t] == pred_blk[3:2]) begin
+        pred_hit = 1'b1;
+        pred_tag = t[TAG_W-1:0];
+      end
+    end
+  end
+
+  wire start_wait = start_job && !start_skip && !head_cold && pred_hit;
+  wire fence_bad = fence_valid && fence_err;
+  wire [SP_W-1:0] fence_sp = tag_job_reg[fence_tag][JS_W-1:2];
+  reg [TAGS-1:0] fence_mask;
+  reg [TAGS-1:0] fence_release;
+
+  always @* begin
+    fence_mask = {TAGS{1'b0}};
+    if (fence_valid) begin
+      fence_mask[fence_tag] = 1'b1;
+    end
+    for (t = 0; t < TAGS; t = t + 1) begin
+      fence_release[t] = fence_valid && wait_reg[t] && wait_on_reg[t] == fence_tag;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_reg <= {TAGS{1'b0}};
+      succ_seen_reg <= {TAGS{1'b0}};
+      wait_reg <= {TAGS{1'b0}};
+    end else begin
+      owed_reg <= (owed_reg & ~fence_mask) | (start_skip ? {TAGS{1'b0}} : tag_start_mask);
+      succ_seen_reg <= (succ_seen_reg & ~tag_start_mask) | (start_job ? stream_owed : {TAGS{1'b0}});
+      wait_reg <= (wait_reg & ~fence_release & ~tag_start_mask) |
+          (start_wait ? tag_start_mask : {TAGS{1'b0}});
+    end
+    if (start_wait) begin
+      wait_on_reg[next_tag_reg] <= pred_tag;
+    end
+  end
+
+  assign wait_mask = wait_reg;
+
   // LATE COLD STARTS
   // A kill can come after the next job of the same stream has started warm. That job is marked
   // here, and the fetcher skips every carry read of it that is not yet issued. The stream's
@@ -667,7 +729,8 @@ module izs_sched #(
     if (!rst_n) begin
       cold_mask_reg <= {TAGS{1'b0}};
     end else begin
-      cold_mask_reg <= cold_mask_reg & ~tag_start_mask;
+      cold_mask_reg <= (cold_mask_reg & ~tag_start_mask) |
+          (fence_err ? fence_release : {TAGS{1'b0}});
       if (succ_late_cold) begin
         cold_mask_reg[succ_tag] <= 1'b1;
       end
@@ -685,8 +748,8 @@ module izs_sched #(
       if (start_job) begin
         cold_next_reg[head_sp] <= start_skip;
       end
-      if (cwerr_valid) begin
-        cold_next_reg[{cwerr_beam[BW-1:0], cwerr_pass}] <= 1'b1;
+      if (fence_bad && !succ_seen_reg[fence_tag]) begin
+        cold_next_reg[fence_sp] <= 1'b1;
       end
       if ((open_shed_any && !succ_late_cold) || rel_shed) begin
         cold_next_reg[wb_sp] <= 1'b1;
@@ -710,8 +773,6 @@ module izs_sched #(
     end
   end
 
-  wire unused_cwerr_beam = ^{1'b0, cwerr_beam};
-
   // OPEN BLOCKS AND STOP
   // Every opened block is counted until its DONE, and every started job holds its tag until its
   // job end. The units report their own emptiness one cycle late, so the scheduler's own state
@@ -722,7 +783,7 @@ module izs_sched #(
   wire own_idle = !rel_valid && tag_busy_reg == {TAGS{1'b0}} && !jd_valid_reg &&
       !tc_valid_reg && open_count_reg == {(OPEN_W + BW) {1'b0}} && !sh_q_valid &&
       kill_pend_reg == {TAGS{1'b0}} && !kill_valid_reg && hk_mask_reg == {TAGS{1'b0}} &&
-      !open_second_reg;
+      !open_second_reg && owed_reg == {TAGS{1'b0}};
   wire all_idle = own_idle_reg && ing_idle && scr_idle && t1_idle && wd_idle && rd_idle &&
       t2_idle && dt_idle && bx_idle && cd_idle;
 

@@ -41,7 +41,12 @@ module izs_sched_chk #(
     input logic        st_stopping,
     input logic        st_drained,
     input logic        ev_stopped,
-    input logic [ 8:0] unit_idle
+    input logic [ 8:0] unit_idle,
+    input logic        fence_valid,
+    input logic [ 3:0] fence_tag,
+    input logic        fence_err,
+    input logic [15:0] wait_mask,
+    input logic [15:0] cold_mask
 );
 
   localparam int BUFFERS = MAX_BEAMS * 16;
@@ -86,6 +91,54 @@ module izs_sched_chk #(
   a_tc_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
     tc_valid |-> tc_slot_cur == tc_blk[1:0] && tc_slot_prev == tc_slot_cur - 2'd1);
+
+  // CARRY FENCE
+  // A tag owes one fence event from the start of a job with live rows. The event must match an
+  // owing tag, a tag is not started again while it owes one, only a job whose tag is new can
+  // wait, and a wait ended by a fence event with an error leaves the job marked cold.
+  logic [15:0] owed;
+  logic [15:0] wait_past;
+  logic        fence_bad_past;
+  logic        jd_valid_past;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= '0;
+      wait_past <= '0;
+      fence_bad_past <= 1'b0;
+      jd_valid_past <= 1'b0;
+    end else begin
+      if (fence_valid) begin
+        assert (owed[fence_tag])
+        else $error("%m: fence event of tag %0d, which owes none", fence_tag);
+      end
+      if (jd_valid && !jd_valid_past) begin
+        assert (!owed[jd_tag])
+        else $error("%m: tag %0d started while it owes a fence event", jd_tag);
+      end
+      for (int t = 0; t < 16; t++) begin
+        if (wait_past[t] && !wait_mask[t] && fence_bad_past &&
+            !(jd_valid && !jd_valid_past && jd_tag == 4'(t))) begin
+          assert (cold_mask[t])
+          else $error("%m: tag %0d released by a failed fence without its cold mark", t);
+        end
+      end
+      owed <= (owed & ~(fence_valid ? 16'd1 << fence_tag : 16'd0)) |
+          (jd_valid && !jd_valid_past && jd_any_live ? 16'd1 << jd_tag : 16'd0);
+      wait_past <= wait_mask;
+      fence_bad_past <= fence_valid && fence_err;
+      jd_valid_past <= jd_valid;
+    end
+  end
+
+  a_wait_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wait_mask & ~$past(wait_mask)) != 16'd0 |->
+      $rose(jd_valid) && (wait_mask & ~$past(wait_mask)) == 16'd1 << jd_tag)
+  else $error("%m: wait set on a tag that did not just start");
+
+  cover_fence_late_cold :
+  cover property (@(posedge clk) disable iff (!rst_n) fence_valid && fence_err && wait_mask != 0);
 
   // BUFFER OWNERSHIP
   // A buffer is read only as the block the writer last opened in it, and only after that
@@ -266,5 +319,10 @@ bind izs_sched izs_sched_chk #(
     .st_stopping(st_stopping),
     .st_drained(st_drained),
     .ev_stopped(ev_stopped),
-    .unit_idle({ing_idle, scr_idle, t1_idle, wd_idle, rd_idle, t2_idle, dt_idle, bx_idle, cd_idle})
+    .unit_idle({ing_idle, scr_idle, t1_idle, wd_idle, rd_idle, t2_idle, dt_idle, bx_idle, cd_idle}),
+    .fence_valid(fence_valid),
+    .fence_tag(fence_tag),
+    .fence_err(fence_err),
+    .wait_mask(wait_mask),
+    .cold_mask(cold_mask)
 );

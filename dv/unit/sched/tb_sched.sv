@@ -38,6 +38,8 @@ module tb_sched;
     bit kill_due;  // shed while started: a kill notice is owed
     bit kill_seen;
     bit jc_due;
+    bit fence_owed;  // started with live rows, fence event not yet sent
+    bit succ_started;  // a later job of the stream started while the fence was owed
   } job_t;
 
   typedef struct {
@@ -80,9 +82,9 @@ module tb_sched;
   logic wb_any_live = 0;
   logic wb_wr_err = 0;
   logic [15:0] wb_snr_thr = 0;
-  logic cwerr_valid = 0;
-  logic [5:0] cwerr_beam = 0;
-  logic [1:0] cwerr_pass = 0;
+  logic fence_valid = 0;
+  logic [3:0] fence_tag = 0;
+  logic fence_err = 0;
   logic tc_valid;
   logic tc_ready = 0;
   logic [3:0] tc_tag;
@@ -123,6 +125,7 @@ module tb_sched;
   logic [5:0] kill_tiles;
   logic [15:0] hk_mask;
   logic [15:0] cold_mask;
+  logic [15:0] wait_mask;
   logic [8:0] unit_busy = '0;  // ingest, scrunch, tree1, wdma, rdma, tree2, detrend, boxcar, cand
 
   izs_sched #(
@@ -150,9 +153,9 @@ module tb_sched;
       .wb_any_live(wb_any_live),
       .wb_wr_err(wb_wr_err),
       .wb_snr_thr(wb_snr_thr),
-      .cwerr_valid(cwerr_valid),
-      .cwerr_beam(cwerr_beam),
-      .cwerr_pass(cwerr_pass),
+      .fence_valid(fence_valid),
+      .fence_tag(fence_tag),
+      .fence_err(fence_err),
       .tc_valid(tc_valid),
       .tc_ready(tc_ready),
       .tc_tag(tc_tag),
@@ -193,6 +196,7 @@ module tb_sched;
       .kill_tiles(kill_tiles),
       .hk_mask(hk_mask),
       .cold_mask(cold_mask),
+      .wait_mask(wait_mask),
       .ing_idle(!unit_busy[0]),
       .scr_idle(!unit_busy[1]),
       .t1_idle(!unit_busy[2]),
@@ -250,6 +254,26 @@ module tb_sched;
   int late_taken = 0;
   int stops_checked = 0;
   int stopping_sheds = 0;
+
+  // CARRY FENCE MODEL
+  // Every job with live rows gets one fence event, in job end order, a set latency after its job
+  // end. A warm job that starts while job m - 1 of its stream still owes its fence must wait, and
+  // a fence with an error makes the next job of the stream cold, late or not.
+  int fence_lat = 10;
+  int fence_var = 0;
+  int fence_err_pct = 0;
+  int fence_q_tag[$];
+  bit fence_q_err[$];
+  longint fence_q_due[$];
+  longint fence_last_due = 0;
+  bit tag_owed[16];
+  logic [15:0] wait_due = '0;
+  int wait_on[16];
+  int waits_seen = 0;
+  int waits_released = 0;
+  int fence_late_colds = 0;
+  int fence_early_colds = 0;
+  int fences_seen = 0;
 
   function automatic int sp(int beam, int pass);
     return beam * 4 + pass;
@@ -423,6 +447,15 @@ module tb_sched;
     jobs[i].jc_due = 1;
     jc_q_tag.push_back(jobs[i].tag);
     jc_q_due.push_back(cycle + longint'(jc_lat));
+    if (jobs[i].any_live) begin
+      longint due;
+      due = cycle + longint'(jc_lat + fence_lat) + longint'(fence_var > 0 ? $urandom % fence_var : 0);
+      if (due <= fence_last_due) due = fence_last_due + 1;
+      fence_last_due = due;
+      fence_q_tag.push_back(jobs[i].tag);
+      fence_q_err.push_back(int'($urandom % 100) < fence_err_pct);
+      fence_q_due.push_back(due);
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -454,6 +487,27 @@ module tb_sched;
           if (tag_open[int'(jd_tag)]) begin
             $error("tag %0d reused before its job end", jd_tag);
             errors++;
+          end
+          if (tag_owed[int'(jd_tag)]) begin
+            $error("tag %0d reused before its fence event", jd_tag);
+            errors++;
+          end
+          // a later job of the stream has started, so a fence error no longer sets its cold flag
+          foreach (jobs[k]) begin
+            if (jobs[k].fence_owed && jobs[k].beam == jobs[i].beam && jobs[k].pass == jobs[i].pass)
+              jobs[k].succ_started = 1;
+          end
+          wait_due[int'(jd_tag)] = 1'b0;
+          if (jobs[i].any_live) begin
+            int m;
+            jobs[i].fence_owed = 1;
+            tag_owed[int'(jd_tag)] = 1;
+            m = find_job(jobs[i].beam, jobs[i].pass, jobs[i].blk - 1);
+            if (!jobs[i].cold && m >= 0 && jobs[m].fence_owed) begin
+              wait_due[int'(jd_tag)] = 1'b1;
+              wait_on[int'(jd_tag)] = m;
+              waits_seen++;
+            end
           end
           tag_open[int'(jd_tag)] = 1;
           cold_due[int'(jd_tag)] = 1'b0;
@@ -488,6 +542,10 @@ module tb_sched;
       // the mark of a tag ends when the tag starts its next job
       if (cold_mask !== cold_due) begin
         $error("cold mask %h, expected %h", cold_mask, cold_due);
+        errors++;
+      end
+      if (wait_mask !== wait_due) begin
+        $error("wait mask %h, expected %h", wait_mask, wait_due);
         errors++;
       end
 
@@ -544,8 +602,34 @@ module tb_sched;
         errors++;
       end
 
-      // carry write errors
-      if (cwerr_valid) cold_pending[sp(int'(cwerr_beam), int'(cwerr_pass))] = 1;
+      // fence events
+      if (fence_valid) begin
+        int k;
+        k = tag_job[int'(fence_tag)];
+        fences_seen++;
+        if (k < 0 || !jobs[k].fence_owed) begin
+          $error("fence event of tag %0d, which owes none", fence_tag);
+          errors++;
+        end else begin
+          jobs[k].fence_owed = 0;
+          tag_owed[int'(fence_tag)] = 0;
+          for (int w = 0; w < 16; w++) begin
+            if (wait_due[w] && wait_on[w] == k) begin
+              wait_due[w] = 1'b0;
+              if (fence_err) begin
+                cold_due[w] = 1'b1;
+                fence_late_colds++;
+              end else begin
+                waits_released++;
+              end
+            end
+          end
+          if (fence_err && !jobs[k].succ_started) begin
+            cold_pending[sp(jobs[k].beam, jobs[k].pass)] = 1;
+            fence_early_colds++;
+          end
+        end
+      end
 
       // block events
       if (wb_valid && wb_ready) begin
@@ -682,6 +766,19 @@ module tb_sched;
         void'(fill_q_last.pop_front());
         void'(fill_q_due.pop_front());
       end
+      fence_valid <= 0;
+      if (x_idle) begin
+        fence_tag <= 'x;
+        fence_err <= 'x;
+      end
+      if (!freeze && fence_q_tag.size() > 0 && fence_q_due[0] <= cycle) begin
+        fence_valid <= 1;
+        fence_tag <= 4'(fence_q_tag[0]);
+        fence_err <= fence_q_err[0];
+        void'(fence_q_tag.pop_front());
+        void'(fence_q_err.pop_front());
+        void'(fence_q_due.pop_front());
+      end
       jc_valid <= 0;
       if (x_idle) jc_tag <= 'x;
       if (!freeze && !cand_hold && jc_q_tag.size() > 0 && jc_q_due[0] <= cycle) begin
@@ -761,9 +858,14 @@ module tb_sched;
     blk_doomed.delete();
     hk_due = '0;
     cold_due = '0;
+    wait_due = '0;
+    fence_q_tag.delete();
+    fence_q_err.delete();
+    fence_q_due.delete();
     for (int i = 0; i < 16; i++) begin
       tag_job[i]  = -1;
       tag_open[i] = 0;
+      tag_owed[i] = 0;
     end
     for (int i = 0; i < STREAMS; i++) begin
       hist[i].valid = 0;
@@ -783,7 +885,8 @@ module tb_sched;
 
   task automatic wait_idle(int limit);
     int n = 0;
-    while (!(st_drained && jc_q_tag.size() == 0 && fill_q_tag.size() == 0) && n < limit) begin
+    while (!(st_drained && jc_q_tag.size() == 0 && fill_q_tag.size() == 0 &&
+             fence_q_tag.size() == 0) && n < limit) begin
       @(posedge clk);
       n++;
     end
@@ -794,7 +897,8 @@ module tb_sched;
   // True once the model holds no job, tile fill or job end still to come.
   function automatic bit model_empty();
     if (jc_q_tag.size() != 0 || fill_q_tag.size() != 0 || shed_q.size() != 0) return 0;
-    foreach (tag_open[t]) if (tag_open[t]) return 0;
+    if (fence_q_tag.size() != 0) return 0;
+    foreach (tag_open[t]) if (tag_open[t] || tag_owed[t]) return 0;
     foreach (jobs[i]) if (jobs[i].state != J_DONE && jobs[i].state != J_SHED) return 0;
     return 1;
   endfunction
@@ -862,15 +966,19 @@ module tb_sched;
     void'($urandom(seed));
     if (x_idle) begin
       wb_unknown();
-      cwerr_beam <= 'x;
-      cwerr_pass <= 'x;
+      fence_tag <= 'x;
+      fence_err <= 'x;
       rf_tag <= 'x;
       rf_last_tile <= 'x;
       jc_tag <= 'x;
     end
+    void'($value$plusargs("FENCE_LAT=%d", fence_lat));
+    void'($value$plusargs("FENCE_VAR=%d", fence_var));
+    void'($value$plusargs("FENCE_ERR=%d", fence_err_pct));
     for (int i = 0; i < 16; i++) begin
       tag_job[i]  = -1;
       tag_open[i] = 0;
+      tag_owed[i] = 0;
     end
     for (int i = 0; i < STREAMS; i++) begin
       s_blk[i] = $urandom % 6;
@@ -884,9 +992,10 @@ module tb_sched;
     fork
       begin
         if (scenario == "flow") begin
-          // the back end keeps up: no shed, every job in release order
+          // the back end keeps up: no shed, every job in release order, some carry write errors
           fill_lat = 30;
           jc_lat   = 50;
+          if (fence_err_pct == 0) fence_err_pct = 10;
           for (int r = 0; r < 6; r++) begin
             for (int b = 0; b < MAX_BEAMS; b += 3) begin
               for (int p = 0; p < 4; p++) begin
@@ -898,22 +1007,6 @@ module tb_sched;
             if (r == 1) begin
               send_event(`IZS_WB_OPEN, 7, 1, 40, 0, 0, 0, 0, 0);
               send_event(`IZS_WB_DONE, 7, 1, 40, 0, 0, 0, 1023, 0);
-            end
-            if (r == 2) begin
-              for (int k = 0; k < 3; k++) begin
-                // only while a job is mid-dispatch, so no job starts in the same cycle
-                @(negedge clk);
-                while (!(tc_valid && tc_tile < 5'd28)) @(negedge clk);
-                cwerr_valid = 1;
-                cwerr_beam  = 3;
-                cwerr_pass  = 2'(k);
-                @(negedge clk);
-                cwerr_valid = 0;
-                if (x_idle) begin
-                  cwerr_beam = 'x;
-                  cwerr_pass = 'x;
-                end
-              end
             end
             repeat (3000) @(posedge clk);
           end
@@ -1221,6 +1314,39 @@ module tb_sched;
             $error("late cold marks %0d, hard sheds %0d: five each expected", late_colds, hk_seen);
             errors++;
           end
+        end else if (scenario == "fence") begin
+          // Jobs m to m + 3 of one stream are released back to back, so each starts while the one
+          // before still owes its fence. Fences come 1,500 to 6,000 cycles after the job end,
+          // 40% with an error. In odd rounds job m + 1 is released only after job m's fence, and
+          // the last round holds every fence for 20,000 cycles.
+          fill_lat = 30;
+          jc_lat = 50;
+          any_live_pct = 100;
+          fence_lat = 1500;
+          fence_var = 4500;
+          if (fence_err_pct == 0) fence_err_pct = 40;
+          for (int round = 0; round < 12; round++) begin
+            int m;
+            int p;
+            int b;
+            m = 10 * round + 5;
+            p = round % 4;
+            b = 2 + round % 3;
+            if (round == 11) begin
+              fence_lat = 20000;
+              fence_var = 0;
+            end
+            send_event_live(`IZS_WB_OPEN, b, p, m, 0, 0, 0, 0, 0, 1);
+            send_event_live(`IZS_WB_DONE, b, p, m, 1, 17, 0, 1023, 0, 1);
+            if (round % 2 == 1) wait_idle(400000);
+            for (int n = m + 1; n <= m + 3; n++) begin
+              send_event_live(`IZS_WB_OPEN, b, p, n, 0, 0, 0, 0, 0, 1);
+              send_event_live(`IZS_WB_DONE, b, p, n, 0, 0, 0, 1023, 0, 1);
+            end
+            wait_idle(400000);
+          end
+          fence_lat = 10;
+          fence_var = 0;
         end else if (scenario == "stop_open") begin
           // The writer opens blocks m + 3 and m + 4 after STOP, while job m still has tiles to
           // fetch and jobs m + 1 and m + 2 are queued. The two opens take the overlap buffers of
@@ -1410,6 +1536,19 @@ module tb_sched;
       $error("scenario %s shed nothing", scenario);
       errors++;
     end
+    if (scenario == "fence" &&
+        (waits_released == 0 || fence_late_colds == 0 || fence_early_colds == 0)) begin
+      $error("fence cases not all reached: %0d released, %0d late colds, %0d early colds",
+             waits_released, fence_late_colds, fence_early_colds);
+      errors++;
+    end
+    if (fence_lat > 10 && waits_seen == 0) begin
+      $error("no job waited for a fence");
+      errors++;
+    end
+    $display("sched %s: %0d fences, %0d waits, %0d released, %0d late colds, %0d early colds",
+             scenario, fences_seen, waits_seen, waits_released, fence_late_colds,
+             fence_early_colds);
     $display(
         "sched %s: %0d jobs, %0d done, %0d skipped, %0d tiles, %0d sheds (%0d on release, %0d in STOPPING), %0d kills, %0d cycles",
         scenario, jobs.size(), jobs_done, skipped_seen, tiles_seen, sheds_seen, doomed_sheds,

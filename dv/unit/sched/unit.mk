@@ -22,3 +22,7 @@ TESTS += sched_stop_open
 $(eval $(call sim_test,sched_stop_open,dv/unit/sched/files.f,tb_sched,+SCENARIO=stop_open))
 TESTS += sched_stop_walk
 $(eval $(call sim_test,sched_stop_walk,dv/unit/sched/files.f,tb_sched,+SCENARIO=stop_walk))
+TESTS += sched_fence sched_fence_kill sched_fence_hard
+$(eval $(call sim_test,sched_fence,dv/unit/sched/files.f,tb_sched,+SCENARIO=fence +XIDLE))
+$(eval $(call sim_test,sched_fence_kill,dv/unit/sched/files.f,tb_sched,+SCENARIO=kill_succ +FENCE_LAT=1000 +FENCE_VAR=3000 +FENCE_ERR=50))
+$(eval $(call sim_test,sched_fence_hard,dv/unit/sched/files.f,tb_sched,+SCENARIO=hard +FENCE_LAT=800 +FENCE_VAR=2000 +FENCE_ERR=30))
