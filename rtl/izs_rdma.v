@@ -27,6 +27,7 @@ module izs_rdma #(
     // HARD SHED
     input wire [(1<<`IZS_TAG_W)-1:0] hk_mask,
     input wire [(1<<`IZS_TAG_W)-1:0] cold_mask,
+    input wire [(1<<`IZS_TAG_W)-1:0] wait_mask,
     input wire                       kill_valid,
     input wire [     `IZS_TAG_W-1:0] kill_tag,
 
@@ -231,6 +232,10 @@ module izs_rdma #(
   wire carry_killed = killed_reg[carry_tag] || hk_mask[carry_tag];
   wire carry_skip = carry_cold || carry_killed || cold_mask[carry_tag];
 
+  // A warm job's carry reads wait for the previous job's carry writes. The wait is tested after
+  // the skip, so a cold or killed job never waits.
+  wire carry_wait = wait_mask[carry_tag] && !carry_skip;
+
   // BASE ADDRESSES
   reg [PAGE_W-1:0] mem_page_reg;
   reg [PAGE_W-1:0] carry_page_reg;
@@ -338,7 +343,7 @@ module izs_rdma #(
   // READ ISSUE
   // Tile and carry reads share the ID pool and the address queue, and take turns when both wait.
   wire tile_req = walk_on && !walk_zero && id_avail && ar_ready;
-  wire carry_req = carry_on && !carry_skip && id_avail && ar_ready;
+  wire carry_req = carry_on && !carry_skip && !carry_wait && id_avail && ar_ready;
   reg turn_carry_reg;
   wire issue_tile = tile_req && !(carry_req && turn_carry_reg);
   wire issue_carry = carry_req && !issue_tile;

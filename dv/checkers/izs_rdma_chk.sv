@@ -42,7 +42,11 @@ module izs_rdma_chk (
     input logic        issue_carry,
     input logic [ 3:0] carry_tag,
     input logic [ 3:0] cr_tag,
-    input logic        cr_cold
+    input logic        cr_cold,
+
+    // CARRY FENCE
+    input logic [15:0] wait_mask,
+    input logic        carry_wait
 );
 
   localparam int MAX_READS = 32;
@@ -193,6 +197,15 @@ module izs_rdma_chk (
   cover_cold_record :
   cover property (@(posedge clk) disable iff (!rst_n) cr_valid && cr_ready && cold_mask[cr_tag]);
 
+  // CARRY FENCE
+  // A job waiting for the previous job's carry writes issues no carry read.
+  a_no_read_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_carry |-> !wait_mask[carry_tag])
+  else $error("%m: carry read issued for tag %0d still waiting for its fence", carry_tag);
+
+  cover_carry_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) carry_wait);
+
 endmodule
 
 bind izs_rdma izs_rdma_chk u_rdma_chk (
@@ -234,5 +247,7 @@ bind izs_rdma izs_rdma_chk u_rdma_chk (
     .issue_carry(issue_carry),
     .carry_tag(carry_tag),
     .cr_tag(cr_tag),
-    .cr_cold(cr_cold)
+    .cr_cold(cr_cold),
+    .wait_mask(wait_mask),
+    .carry_wait(carry_wait)
 );

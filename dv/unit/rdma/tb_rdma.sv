@@ -50,6 +50,7 @@ module tb_rdma;
   logic [3:0] kill_tag = 4'd0;
   logic [15:0] hk_mask = 16'd0;
   logic [15:0] cold_mask = 16'd0;
+  logic [15:0] wait_mask = 16'd0;
   logic rf_valid;
   logic [3:0] rf_tag;
   logic rf_last_tile;
@@ -118,6 +119,7 @@ module tb_rdma;
       .tc_cold(tc_cold),
       .hk_mask(hk_mask),
       .cold_mask(cold_mask),
+      .wait_mask(wait_mask),
       .kill_valid(kill_valid),
       .kill_tag(kill_tag),
       .rf_valid(rf_valid),
@@ -886,6 +888,88 @@ module tb_rdma;
     @(posedge clk);
   endtask
 
+  // CARRY FENCE
+  // +WAIT: each round sends a warm job of one tile and a warm job after it whose tag waits for
+  // the first job's carry writes, held 500 to 4,500 cycles (20,500 in round 5). No carry read of
+  // the waiting job may reach the address channel until the cycle after the release, and its
+  // tile reads must not wait. Odd rounds release the wait with the job marked cold in the same
+  // cycle, as a fence with a write error does, and then no carry read of it is issued at all.
+  bit wait_mode = 0;
+  int wait_beam = 1;
+  logic [3:0] wait_tag = 4'd0;
+  bit wait_cold = 0;
+  int wait_edge = -10;  // last edge that sampled the wait
+  int wait_tile_reads = 0;  // tile reads of the waiting job issued during its wait
+  int wait_carry_after = 0;  // carry reads of released warm jobs
+  int wait_rounds_cold = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && wait_mode) begin
+      if (wait_mask[wait_tag]) wait_edge = edge_count;
+      if (arvalid && arready) begin
+        logic [ADDR_W-1:0] offset;
+        if (araddr >= CARRY_BASE) begin
+          offset = araddr - CARRY_BASE;
+          if (int'(offset >> 20) == wait_beam) begin
+            if (edge_count <= wait_edge + 1) begin
+              $error("carry read of %h for a waiting job", araddr);
+              errors++;
+            end else if (wait_cold) begin
+              $error("carry read of %h for a job released cold", araddr);
+              errors++;
+            end else begin
+              wait_carry_after++;
+            end
+          end
+        end else begin
+          offset = araddr - MEM_BASE;
+          if (int'(offset >> 25) == wait_beam && wait_mask[wait_tag]) wait_tile_reads++;
+        end
+      end
+    end
+  end
+
+  task automatic wait_round(int round, ref int next_uid);
+    logic [3:0] tag_a;
+    int b_tiles;
+    int hold;
+    cmd_t c;
+    tag_a = 4'(2 * (round % 4));
+    wait_tag = tag_a + 4'd1;
+    wait_cold = 0;
+    b_tiles = 1 + int'($urandom % 2);
+    hold = (round == 5 ? 20000 : 0) + 500 + int'($urandom % 4000);
+    wait_mask <= 16'd1 << wait_tag;
+    @(posedge clk);
+    for (int j = 0; j < 1 + b_tiles; j++) begin
+      c = make_cmd(next_uid);
+      c.tag = j == 0 ? tag_a : wait_tag;
+      c.beam = j == 0 ? 6'd0 : 6'(wait_beam);
+      c.blk = 32'(round);
+      c.slot_prev = 2'(c.blk - 1);
+      c.slot_cur = 2'(c.blk);
+      c.tile = j == 0 ? 5'd31 : 5'(j - 1);
+      c.last_tile = j == 0;
+      c.cold = 0;
+      c.expect_err = 0;
+      for (int g = 0; g < 256; g++) c.tile_err[g] = 0;
+      for (int t = 0; t < 32; t++) c.carry_err[t] = 0;
+      next_uid++;
+      pending_q.push_back(c);
+    end
+    repeat (hold) @(posedge clk);
+    if (round % 2 == 1) begin
+      cold_mask <= 16'd1 << wait_tag;
+      wait_cold = 1;
+      wait_rounds_cold++;
+    end
+    wait_mask <= 16'd0;
+    while (sent_q.size() > 0 || carry_q.size() > 0 || pending_q.size() > 0) @(posedge clk);
+    cold_mask <= 16'd0;
+    @(posedge clk);
+    wait_cold = 0;
+  endtask
+
   task automatic cold_shed(logic [3:0] tag_a, logic [3:0] tag_b);
     hk_mask   <= 16'd1 << tag_a;
     cold_mask <= 16'd1 << tag_b;
@@ -916,6 +1000,38 @@ module tb_rdma;
     kill_mode = $test$plusargs("KILL");
     half_mode = $test$plusargs("HALF");
     cold_mode = $test$plusargs("COLD");
+    wait_mode = $test$plusargs("WAIT");
+    if (wait_mode) begin
+      int rounds;
+      int next_uid;
+      rounds = 8;
+      next_uid = 0;
+      tc_gap_pct = 0;
+      repeat (5) @(posedge clk);
+      rst_n <= 1;
+      for (int r = 0; r < rounds; r++) begin
+        fork
+          wait_round(r, next_uid);
+          begin
+            repeat (200000) @(posedge clk);
+            $fatal(1, "watchdog: wait round %0d did not drain", r);
+          end
+        join_any
+        disable fork;
+      end
+      repeat (20) @(posedge clk);
+      $display("rdma: %0d wait rounds (%0d released cold), %0d tiles, %0d tile reads during waits, %0d carry reads after warm releases",
+               rounds, wait_rounds_cold, tiles_done, wait_tile_reads, wait_carry_after);
+      if (wait_tile_reads == 0 || wait_carry_after == 0) begin
+        $error("no tile read during a wait or no carry read after a release");
+        errors++;
+      end
+      if (rd_err_events != expected_rd_err_events) errors++;
+      if (u_mem.protocol_errors != 0) errors++;
+      if (errors == 0) $display("TEST PASSED");
+      else $fatal(1, "TEST FAILED with %0d errors", errors);
+      $finish;
+    end
     if (cold_mode) begin
       int rounds;
       int next_uid;

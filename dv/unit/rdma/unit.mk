@@ -17,3 +17,6 @@ $(eval $(call sim_test,rdma_kill_half_random,dv/unit/rdma/files.f,tb_rdma,+KILL 
 TESTS += rdma_cold rdma_cold_random
 $(eval $(call sim_test,rdma_cold,dv/unit/rdma/files.f,tb_rdma,+COLD))
 $(eval $(call sim_test,rdma_cold_random,dv/unit/rdma/files.f,tb_rdma,+COLD +RANDOM))
+TESTS += rdma_wait rdma_wait_random
+$(eval $(call sim_test,rdma_wait,dv/unit/rdma/files.f,tb_rdma,+WAIT))
+$(eval $(call sim_test,rdma_wait_random,dv/unit/rdma/files.f,tb_rdma,+WAIT +RANDOM))
