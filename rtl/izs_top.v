@@ -193,6 +193,9 @@ module izs_top #(
   wire cwerr_valid;
   wire [`IZS_BEAM_W-1:0] cwerr_beam;
   wire [1:0] cwerr_pass;
+  wire fence_valid;
+  wire [`IZS_TAG_W-1:0] fence_tag;
+  wire fence_err;
   wire tc_valid;
   wire tc_ready;
   wire [`IZS_TAG_W-1:0] tc_tag;
@@ -301,6 +304,9 @@ module izs_top #(
   wire [1:0] dt_cw_beat;
   wire [`IZS_AXI_DATA_W-1:0] dt_cw_data;
   wire dt_cw_drop;
+  wire dt_end_valid;
+  wire dt_end_ready;
+  wire [`IZS_TAG_W-1:0] dt_end_tag;
   wire bx_jd_valid;
   wire bx_jd_ready;
   wire [`IZS_TAG_W-1:0] bx_jd_tag;
@@ -327,6 +333,7 @@ module izs_top #(
   wire [`IZS_LANES*`IZS_SNR_W-1:0] bx_snr;
   wire [(1<<`IZS_TAG_W)-1:0] hk_mask;
   wire [(1<<`IZS_TAG_W)-1:0] cold_mask;
+  wire [(1<<`IZS_TAG_W)-1:0] wait_mask;
   wire ing_idle;
   wire scr_idle;
   wire t1_idle;
@@ -340,6 +347,8 @@ module izs_top #(
   // Read errors reach the summary through the tile descriptor, and the units follow RUN and
   // STOP by their requests, so these two status outputs have no reader here.
   wire unused_status = &{1'b0, cfg_running, rerr_valid, rerr_tag};
+  wire unused_cwerr = ^{cwerr_valid, cwerr_beam, cwerr_pass};
+
   izs_regs #(
 
       // REGISTERS
@@ -591,6 +600,12 @@ module izs_top #(
       .cwerr_valid(cwerr_valid),
       .cwerr_beam(cwerr_beam),
       .cwerr_pass(cwerr_pass),
+      .job_end_valid(dt_end_valid),
+      .job_end_ready(dt_end_ready),
+      .job_end_tag(dt_end_tag),
+      .fence_valid(fence_valid),
+      .fence_tag(fence_tag),
+      .fence_err(fence_err),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(m_axi_awlen),
@@ -638,9 +653,9 @@ module izs_top #(
       .wb_any_live(wb_any_live),
       .wb_wr_err(wb_wr_err),
       .wb_snr_thr(wb_snr_thr),
-      .cwerr_valid(cwerr_valid),
-      .cwerr_beam(cwerr_beam),
-      .cwerr_pass(cwerr_pass),
+      .fence_valid(fence_valid),
+      .fence_tag(fence_tag),
+      .fence_err(fence_err),
       .tc_valid(tc_valid),
       .tc_ready(tc_ready),
       .tc_tag(tc_tag),
@@ -681,6 +696,7 @@ module izs_top #(
       .kill_tiles(kill_tiles),
       .hk_mask(hk_mask),
       .cold_mask(cold_mask),
+      .wait_mask(wait_mask),
       .ing_idle(ing_idle),
       .scr_idle(scr_idle),
       .t1_idle(t1_idle),
@@ -713,6 +729,7 @@ module izs_top #(
       .tc_cold(tc_cold),
       .hk_mask(hk_mask),
       .cold_mask(cold_mask),
+      .wait_mask(wait_mask),
       .kill_valid(kill_valid),
       .kill_tag(kill_tag),
       .rf_valid(rf_valid),
@@ -871,6 +888,9 @@ module izs_top #(
       .dt_cw_beat(dt_cw_beat),
       .dt_cw_data(dt_cw_data),
       .dt_cw_drop(dt_cw_drop),
+      .dt_end_valid(dt_end_valid),
+      .dt_end_ready(dt_end_ready),
+      .dt_end_tag(dt_end_tag),
       .busy_back(busy_back),
       .dt_idle(dt_idle)
   );
