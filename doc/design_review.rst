@@ -220,11 +220,16 @@ added rows R21 to R28, and four of those are not fixed yet.
        warm. The successor can no longer start cold, and the late cold mark
        covers kills only, so it can use a record a block old with no COLD.
      - serious
-     - None yet. The successor starts once the predecessor's last tile command
-       is in the fetcher, and a later error makes only the job after it cold.
-       A per-trial cold marker from the failed write's response is the fix
-       proposed. Listed in the README known issues.
-     - ``top_carry_err_late`` (fails, listed in ``dv/known_issues.txt``)
+     - A carry fence. A warm job's carry reads wait until every carry write
+       of the previous job of its (beam, pass) has had its response, and a
+       response with an error marks the waiting job cold in the same cycle
+       as its release, so no carry read of it is issued. The same wait is
+       the interlock that the specification asks between a carry record's
+       write and its next read. The top-level test of this row fails its
+       own stimulus check, because its hold of the error response runs out
+       before the next job's first read (README known issues).
+     - ``sched_fence``, ``sched_fence_kill``, ``sched_fence_hard``,
+       ``rdma_wait``, ``rdma_wait_random``, ``wdma_fence``, ``back_kill_shed``
    * - R25
      - BEAMS 48 on a 64-beam block and a run of dropped slots that begins at
        beam 20. Every frame of the run walks beams 48 to 63, which count in

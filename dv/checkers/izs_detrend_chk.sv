@@ -91,7 +91,9 @@ module izs_detrend_chk (
   // The job end is held until the writer takes it, and the next job's descriptor waits for it.
   assert_end_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dt_end_valid && !dt_end_ready |=> dt_end_valid && $stable(dt_end_tag));
+    dt_end_valid && !dt_end_ready |=> dt_end_valid && $stable(
+      dt_end_tag
+  ));
 
   assert_end_before_next :
   assert property (@(posedge clk) disable iff (!rst_n) dt_end_valid |-> !dt_jd_valid);

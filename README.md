@@ -85,7 +85,10 @@ Each figure names the make target that measured it. The targets of the requireme
 quoted as they stand, and a missed one is also in the known issues. Figures marked with a
 commit were measured on the RTL of that commit. Commit `d241bcf` differs from this tree in the
 fetcher's late cold marks, the register fixes (the whole `BEAMS` word, the `FRAME_HI` capture)
-and ingest's arrival drop pulse.
+and ingest's arrival drop pulse. The carry fence (design review R24) came after the runs of this
+table. On it we repeated `rdma_basic` (same figures), `back_rate` (1,181.6 cycles per round),
+the rdma and sched proof tasks and their simulation forms, and none of `make perf`,
+`make accuracy`, `make coverage`, `make mutants` as a whole, `make synth` or the CI run.
 
 | figure | target | requirement | measured |
 |---|---|---|---|
@@ -112,18 +115,20 @@ and ingest's arrival drop pulse.
 
 Each line is a missed target, a failing test kept in the suite, a departure from the
 specification or the requirements, or a feature not yet built. This tree is not a release:
-two data corruption faults are known (the first two lines), and `make pnr` does not pass.
+`make pnr` does not pass.
 
-- A carry write error of a job that returns after the next job of its (beam, pass) has started
-  is not seen by that next job, which reads the failed record warm and runs without COLD; the
-  job after it is made cold instead (design review R24). `top_carry_err_late` fails on this
-  and stays in the suite (`dv/known_issues.txt`). A per-trial cold marker, set by the fetcher
-  when the write's response is an error, is the fix proposed.
-- The fetcher has no input from the write side. A carry record is read only after its write's
-  response because about one job of tiles separates the two accesses, not because anything
-  interlocks them, so a long stall of the write response channel could let a job read a
-  carry record before its write has landed. No test holds write responses that long while the
-  next job of that stream runs.
+- `top_carry_err_late` fails its own stimulus check, not the job it checks (design review
+  R24). The test holds the response of job 3's failing carry write until 400 cycles after job
+  4's first read, for at most 2,000 cycles. Job 4's carry reads now wait for that response, and
+  its first read of its own buffer comes about 2,800 cycles after the failed write, so the hold
+  runs out first and the test reports that the error came before job 4 issued a read. Job 4 is
+  reported cold, as the model predicts. With the hold raised to 6,000 cycles in a copy of the
+  testbench that is not committed, the test passed. It stays in `dv/known_issues.txt` until the
+  hold is raised.
+- The carry record check in `dv/checkers/izs_carry_chk.sv` (no carry record is read while its
+  write has no response) is bound to izs_top, but the top-level testbench's file list does not
+  name it yet, so the top-level tests do not run it. It ran only in the copy of
+  `top_carry_err_late` named above, where it reported nothing.
 - Pulse recovery is 84.9% against 95% (`make accuracy`, 252 pulses, 32 of them scored on the
   RTL). All 28 width-1 pulses and 10 of 28 width-2 pulses are missed, 37 of the
   38 misses with no candidate at all. The tree keeps 0.693 of a width-1 pulse's brute-force
