@@ -228,7 +228,7 @@ added rows R21 to R28, and four of those are not fixed yet.
        write and its next read. The top-level test of this row fails its
        own stimulus check, because its hold of the error response runs out
        before the next job's first read (README known issues).
-     - ``sched_fence``, ``sched_fence_kill``, ``sched_fence_hard``,
+     - ``sched_fence``, ``sched_fence_kill``, ``sched_fence_hard``, ``sched_fence_reuse``,
        ``rdma_wait``, ``rdma_wait_random``, ``wdma_fence``, ``back_kill_shed``
    * - R25
      - BEAMS 48 on a 64-beam block and a run of dropped slots that begins at

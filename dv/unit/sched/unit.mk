@@ -26,3 +26,5 @@ TESTS += sched_fence sched_fence_kill sched_fence_hard
 $(eval $(call sim_test,sched_fence,dv/unit/sched/files.f,tb_sched,+SCENARIO=fence +XIDLE))
 $(eval $(call sim_test,sched_fence_kill,dv/unit/sched/files.f,tb_sched,+SCENARIO=kill_succ +FENCE_LAT=1000 +FENCE_VAR=3000 +FENCE_ERR=50))
 $(eval $(call sim_test,sched_fence_hard,dv/unit/sched/files.f,tb_sched,+SCENARIO=hard +FENCE_LAT=800 +FENCE_VAR=2000 +FENCE_ERR=30))
+TESTS += sched_fence_reuse
+$(eval $(call sim_test,sched_fence_reuse,dv/unit/sched/files.f,tb_sched,+SCENARIO=hard +FENCE_LAT=20000 +FENCE_ERR=20))
