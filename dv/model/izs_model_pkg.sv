@@ -14,6 +14,7 @@ package izs_model_pkg;
   localparam int HistDepth = 32;
   localparam int PeaksPerTrial = 16;
   localparam int CandCap = 32;
+  localparam int RunLimit = 65536;  // slots of one run of dropped spectra
   localparam longint SlopeMul = 8389;
   localparam longint GaussQ14 = 20534;
   localparam longint SigmaFloor = 16;
@@ -488,6 +489,14 @@ package izs_model_pkg;
     int cnt_spectra = 0;
     longint samples_sent[64][Passes];
 
+    // run of dropped slots
+    bit in_run = 0;
+    int run_last = 0;
+    int run_top = 0;
+    int run_slots = 0;
+    int run_walked = 0;  // beams the runs passed without a spectrum
+    int run_no_place = 0;  // dropped spectra the run could not take
+
     // released jobs in release order of the model
     izs_job released[$];
     byte unsigned zeros[Channels];
@@ -585,7 +594,10 @@ package izs_model_pkg;
           for (int p = 0; p < Passes; p++) begin
             bit was = b < old.beams && old.pass_en[p];
             bit now = b < next.beams && next.pass_en[p];
-            if (was && !now) close_stream(streams[b][p]);
+            if (was && !now) begin
+              close_stream(streams[b][p]);
+              streams[b][p].pending_kind = StartNone;
+            end
             if (!was && now) note_start(streams[b][p], StartAdd, frame >>> p);
             if (was && now && (wr_remap || wr_ctrl || wr_mask[b]))
               note_start(streams[b][p], StartCfg, frame >>> p);
@@ -599,13 +611,16 @@ package izs_model_pkg;
       foreach (wr_mask[b]) wr_mask[b] = 0;
     endfunction
 
+    // A configuration start on or before a pending start merges into it.
     function void note_start(izs_stream st, start_kind_e kind, longint k);
+      if (kind == StartCfg && st.pending_kind inside {StartRun, StartAdd} && st.pending_k >= k) return;
       st.pending_kind = kind;
       st.pending_k = k;
     endfunction
 
     function void start_run();
       running = 1;
+      in_run = 0;
       frame = -1;
       frames_begun = 0;
       prev_beam = -1;
@@ -630,6 +645,7 @@ package izs_model_pkg;
           pend[b][p] = null;
         end
       running = 0;
+      in_run = 0;
       stopping = 1;
       frame = -1;
     endfunction
@@ -643,36 +659,109 @@ package izs_model_pkg;
 
     // INGEST
     // beats: beats up to and including TLAST; data holds the first 48 beats, zero beyond.
-    // A spectrum lost inside ingest keeps its place in the frame with a dead-filled slot.
+    // lost: ingest dropped the spectrum on arrival. Spectra arrive here in ingest's processing
+    // order, and drops that follow each other are taken as one run of dropped slots, since a
+    // spectrum that is not dropped means that the run before it has entered the order.
     function void spectrum(int beam, int beats, byte unsigned data[Channels], bit lost = 0);
       if (!running) return;
       cnt_spectra++;
       if (beats < SpecBeats) cnt_short++;
       if (beats > SpecBeats) cnt_long++;
-      if (lost) cnt_dropped++;
-      if (beam >= active.beams) begin
-        if (!lost) cnt_bad_beam++;
+      // a beam at or above MAX_BEAMS is never dropped, and says nothing of the run
+      if (beam >= max_beams) begin
+        cnt_bad_beam++;
         return;
       end
+      if (lost) begin
+        dropped(beam);
+        return;
+      end
+      in_run = 0;
+      if (beam >= active.beams) begin
+        cnt_bad_beam++;
+        return;
+      end
+      slot(beam, data, 1, 0);
+    endfunction
+
+    // A dropped spectrum is counted on arrival and nowhere else. Its slot is dead-filled if its
+    // beam is below BEAMS, and otherwise it takes no slot and moves nothing.
+    function void dropped(int beam);
+      cnt_dropped++;
+      if (beam >= active.beams) begin
+        if (in_run) run_no_place++;
+        return;
+      end
+      if (!in_run) begin
+        run_begin(beam);
+        slot(beam, zeros, 0, 0);
+        return;
+      end
+      if (run_extend(beam)) slot(beam, zeros, 0, 1);
+    endfunction
+
+    function void run_begin(int beam);
+      in_run = 1;
+      run_last = beam;
+      run_top = active.beams - 1;
+      run_slots = 1;
+    endfunction
+
+    // Walks the run up to beam, through its top beam and a new frame if beam is not above the
+    // last one, and counts the beams passed in CNT_MISSING. Returns 0 where the run cannot
+    // take the spectrum.
+    function bit run_extend(int beam);
+      int step = beam > run_last ? beam - run_last : run_top - run_last + beam + 1;
+      if (beam > run_top || run_slots + step > RunLimit) begin
+        run_no_place++;
+        return 0;
+      end
+      run_slots += step;
+      cnt_missing += step - 1;
+      run_walked += step - 1;
+      run_last = beam;
+      return 1;
+    endfunction
+
+    // A spectrum queued in ingest when STOP is written is discarded. Only its length and a drop
+    // on arrival, with the beams its run walked, are counted.
+    function void discard(int beam, int beats, bit lost);
+      if (!running) return;
+      cnt_spectra++;
+      if (beats < SpecBeats) cnt_short++;
+      if (beats > SpecBeats) cnt_long++;
+      if (beam >= max_beams) return;
+      if (!lost) begin
+        in_run = 0;
+        return;
+      end
+      cnt_dropped++;
+      if (beam >= active.beams) return;
+      if (!in_run) run_begin(beam);
+      else void'(run_extend(beam));
+    endfunction
+
+    // One slot in the frame sequence, with the frame it begins. Inside a run the beams passed
+    // were counted on arrival, so their dead fill counts nothing here.
+    function void slot(int beam, byte unsigned data[Channels], bit present, bit in_walk);
       if (frame < 0 || beam <= prev_beam) begin
-        if (frame >= 0) finish_frame();
+        if (frame >= 0) finish_frame(!in_walk);
         frame++;
         frames_begun = frame + 1;
         prev_beam = -1;
-        if (commit_pending && frame > 0 && frame % Block == 0) activate(1);
+        if (commit_pending && frame % Block == 0) activate(1);
       end
       for (int b = prev_beam + 1; b < beam; b++) begin
-        cnt_missing++;
+        if (!in_walk) cnt_missing++;
         native(b, zeros, 0);
       end
-      if (lost) native(beam, zeros, 0);
-      else native(beam, data, 1);
+      native(beam, data, present);
       prev_beam = beam;
     endfunction
 
-    function void finish_frame();
+    function void finish_frame(bit count = 1);
       for (int b = prev_beam + 1; b < active.beams; b++) begin
-        cnt_missing++;
+        if (count) cnt_missing++;
         native(b, zeros, 0);
       end
       prev_beam = active.beams;
@@ -749,8 +838,13 @@ package izs_model_pkg;
       longint m;
       int pos;
       if (st.pending_kind != StartNone && s.k >= st.pending_k) begin
-        st.start_k = s.k;
         m = st.blk_of(s.k);
+        // A block closed by a removal stays closed, and the return starts at the next block.
+        if (!st.open && st.blocks.exists(m) && st.blocks[m].closed) begin
+          st.pending_k = ((m + 1) << 10) - st.c;
+          return;
+        end
+        st.start_k = s.k;
         pos = st.pos_of(s.k);
         if (st.cur == null || st.cur.m != m) open_block(st, m);
         st.cur.start_pos = pos;

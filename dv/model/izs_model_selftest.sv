@@ -342,6 +342,152 @@ module izs_model_selftest;
     end
   endtask
 
+
+  // RUNS OF DROPPED SLOTS, COMMIT AT FRAME 0 AND REOPENED BLOCKS
+  task automatic start_model(output izs_model model, input int beams, input bit [3:0] pass_en);
+    bit err;
+    model = new(8);
+    err = model.apb_write(RegBeams, beams);
+    err |= model.apb_write(RegPassEn, pass_en);
+    err |= model.apb_write(RegCmd, CmdCommit);
+    err |= model.apb_write(RegCmd, CmdRun);
+    if (err) fail("unexpected slave error in bring-up");
+  endtask
+
+  function automatic void send(izs_model model, int beam, bit lost);
+    byte unsigned data[Channels];
+    foreach (data[ch]) data[ch] = 8'(60 + beam);
+    model.spectrum(beam, SpecBeats, data, lost);
+  endfunction
+
+  task automatic expect_counts(izs_model model, string name, int dropped, int bad, int missing,
+                              longint frames);
+    checks++;
+    if (model.cnt_dropped != dropped || model.cnt_bad_beam != bad || model.cnt_missing != missing ||
+        model.frames_begun != frames)
+      fail($sformatf("%s: dropped %0d, bad beams %0d, missing %0d, frames %0d; want %0d, %0d, %0d, %0d", name,
+                     model.cnt_dropped, model.cnt_bad_beam, model.cnt_missing, model.frames_begun, dropped, bad,
+                     missing, frames));
+  endtask
+
+  task automatic check_ingest();
+    izs_model model;
+    bit err;
+    int count;
+    izs_job job;
+
+    // a run in beam order at BEAMS 4 of 8 keeps every frame and counts drops only
+    start_model(model, 4, 4'b0001);
+    for (int b = 0; b < 4; b++) send(model, b, 0);
+    for (int f = 0; f < 3; f++) for (int b = 0; b < 4; b++) send(model, b, 1);
+    for (int b = 0; b < 4; b++) send(model, b, 0);
+    expect_counts(model, "run in beam order", 12, 0, 0, 5);
+
+    // beams skipped inside the run are counted missing as the run grows, beam 1 on the way up
+    // and beam 0 on the wrap to beam 1
+    start_model(model, 4, 4'b0001);
+    for (int b = 0; b < 4; b++) send(model, b, 0);
+    send(model, 0, 1);
+    send(model, 2, 1);
+    send(model, 3, 1);
+    send(model, 1, 1);
+    send(model, 2, 0);
+    send(model, 3, 0);
+    checks++;
+    if (model.run_walked != 2) fail($sformatf("beams skipped inside a run: %0d walked", model.run_walked));
+    expect_counts(model, "beams skipped inside a run", 4, 0, 2, 3);
+
+    // a bad beam dropped into a run is counted as dropped only and leaves the run where it was,
+    // and a stored one is a bad beam
+    start_model(model, 4, 4'b0001);
+    for (int b = 0; b < 4; b++) send(model, b, 0);
+    send(model, 0, 1);
+    send(model, 6, 1);
+    send(model, 1, 1);
+    send(model, 2, 0);
+    send(model, 5, 0);
+    send(model, 3, 0);
+    checks++;
+    if (model.run_no_place != 1) fail($sformatf("bad beam inside a run: %0d without a place", model.run_no_place));
+    expect_counts(model, "bad beam inside a run", 3, 1, 0, 2);
+
+    // a dropped bad beam outside a run neither begins one nor moves the frame
+    start_model(model, 4, 4'b0001);
+    for (int b = 0; b < 4; b++) send(model, b, 0);
+    send(model, 7, 1);
+    send(model, 0, 0);
+    expect_counts(model, "dropped bad beam", 1, 0, 0, 2);
+
+    // BEAMS falls to 2 while a run whose top is beam 3 grows: the wrap counts beams 2 and 3
+    // as missing, and their slots take no place
+    start_model(model, 4, 4'b0001);
+    for (int f = 0; f < Block - 1; f++) for (int b = 0; b < 4; b++) send(model, b, 0);
+    err = model.apb_write(RegBeams, 2);
+    err |= model.apb_write(RegCmd, CmdCommit);
+    for (int b = 0; b < 4; b++) send(model, b, 1);
+    send(model, 0, 1);
+    send(model, 1, 1);
+    send(model, 0, 1);
+    send(model, 1, 0);
+    send(model, 0, 0);
+    send(model, 1, 0);
+    checks++;
+    if (err || model.active.beams != 2) fail("BEAMS did not fall to 2 at frame 1,024");
+    expect_counts(model, "BEAMS lowered inside a run", 7, 0, 2, Block + 3);
+
+    // dropped spectra that STOP discards are counted all the same
+    start_model(model, 1, 4'b0001);
+    for (int f = 0; f < 10; f++) send(model, 0, f >= 5);
+    model.discard(0, SpecBeats, 1);
+    model.discard(0, SpecBeats, 1);
+    model.discard(0, SpecBeats, 0);
+    err = model.apb_write(RegCmd, CmdStop);
+    model.drain_end();
+    expect_counts(model, "dropped spectra discarded by STOP", 7, 0, 0, 10);
+
+    // a COMMIT between RUN and frame 0 activates at frame 0, and the mask change there is a start
+    start_model(model, 2, 4'b0001);
+    err = model.apb_write(RegBeams, 3);
+    err |= model.apb_write(RegPassEn, 4'b0011);
+    err |= model.apb_write(RegMask, 32'h0000_00FF);
+    err |= model.apb_write(RegCmd, CmdCommit);
+    checks++;
+    if (err || !model.commit_pending) fail("COMMIT after RUN is not pending");
+    send(model, 0, 0);
+    checks++;
+    if (model.commit_pending || model.active.beams != 3 || model.active.pass_en != 4'b0011)
+      fail("COMMIT after RUN did not activate at frame 0");
+    checks++;
+    if (model.streams[0][0].cur == null || model.streams[0][0].cur.start_kind != StartRun ||
+        model.streams[2][1].pending_kind != StartAdd || model.streams[1][1].pending_kind != StartAdd)
+      fail("data starts at frame 0 are not of type start");
+
+    // beam 1 leaves at frame 1,024 and returns at 2,048: passes 2 and 3 keep one job of block 0,
+    // and pass 2 begins again at block 1
+    start_model(model, 2, 4'b1100);
+    for (int f = 0; f < 3300; f++) begin
+      if (f == Block - 10 || f == 2 * Block - 10) begin
+        err = model.apb_write(RegBeams, f < Block ? 1 : 2);
+        err |= model.apb_write(RegCmd, CmdCommit);
+        if (err) fail("BEAMS change refused");
+      end
+      for (int b = 0; b < model.active.beams; b++) send(model, b, 0);
+    end
+    err = model.apb_write(RegCmd, CmdStop);
+    for (int p = 2; p < Passes; p++) begin
+      count = 0;
+      foreach (model.streams[1][p].jobs[i]) if (model.streams[1][p].jobs[i].m == 0) count++;
+      checks++;
+      if (count != 1) fail($sformatf("beam 1 pass %0d block 0: %0d jobs", p, count));
+    end
+    job = model.find_job(1, 2, 1);
+    checks++;
+    if (job == null || job.vstart != Block || !job.partial || !job.cold_start)
+      fail("beam 1 pass 2 block 1 does not begin the return at its first position");
+    checks++;
+    if (model.find_job(1, 3, 1) != null) fail("beam 1 pass 3 has a job of block 1 before its first sample");
+  endtask
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -351,6 +497,7 @@ module izs_model_selftest;
     check_peaks();
     check_boxcars();
     check_tree();
+    check_ingest();
     $display("model self-test: %0d checks, %0d boxcar events, %0d errors", checks, events, errors);
     if (errors == 0) $display("TEST PASSED");
     else $error("model self-test failed");
