@@ -231,7 +231,7 @@ added rows R21 to R28, and four of those are not fixed yet.
        ``CNT_BAD_BEAM`` and raise FRAMING, though none arrived.
      - moderate
      - None yet. Listed in the README known issues.
-     - Not tested
+     - ``top_drop_beams``
    * - R26
      - BEAMS 8, a run of dropped slots with last beam 3, then a stray beam 20
        and beam 4. The stray beam moves the run to 20, beam 4 begins a new
@@ -250,7 +250,7 @@ added rows R21 to R28, and four of those are not fixed yet.
        of ``top_bresp_hold`` without the drop notices read 2,246 in
        ``FRAME_LO`` after 4,296 frames sent, which this case would explain but
        which was not checked. Listed in the README known issues.
-     - Not tested
+     - ``top_drop_stop`` (fails, listed in ``dv/known_issues.txt``)
    * - R28
      - BEAMS drops to 1 at frame 8,192 and returns to 2 at frame 9,216 with
        passes 2 and 3 on. Pass-3 block 1 of beam 1 is closed by the removal
@@ -258,4 +258,4 @@ added rows R21 to R28, and four of those are not fixed yet.
        summaries.
      - moderate
      - None yet. Listed in the README known issues.
-     - Not tested
+     - ``top_reopen`` (fails, listed in ``dv/known_issues.txt``)

@@ -238,9 +238,38 @@ counters and ``IRQ_STATUS`` at the end.
        ``top_desc_loss``, and after the first dropped spectrum that leaves
        beams of its frame to come, one spectrum of beam 6 is sent, then the
        rest of the frame. That beam is at or above ``BEAMS``, so it takes no
-       part in framing and counts in ``CNT_BAD_BEAM``. ``FRAME_LO`` must
-       equal the frames sent, and every record after the run must match
-       the model.
+       part in framing, and it counts in ``CNT_DROPPED`` if ingest dropped
+       it and in ``CNT_BAD_BEAM`` if not. ``FRAME_LO`` must equal the frames
+       sent, and every record after the run must match the model.
+   * - ``top_drop_stop``
+     - One beam in pass 0, so that every spectrum begins a frame. The memory
+       write channel is held from frame 600, and STOP is written 80 frames
+       later while the last spectrum sent was dropped into a run. The
+       testbench keeps the spectra of the hold from the model until STOP,
+       reads ``FRAME_LO``, gives the model the spectra that ingest had
+       begun and discards the rest. Every dropped spectrum, those discarded
+       by STOP included, must count in ``CNT_DROPPED`` and raise DROP. The
+       test fails unless more than 2 x ``MAX_BEAMS`` spectra were dropped
+       and STOP discarded at least one of them.
+   * - ``top_drop_beams``
+     - ``BEAMS`` is half of ``MAX_BEAMS`` and every beam is sent in order.
+       The memory write channel is held as in ``top_desc_loss``, so runs of
+       dropped slots wrap at the top beam many times. ``CNT_BAD_BEAM`` and
+       ``CNT_MISSING`` must stay at zero and FRAMING clear, since no beam
+       at or above ``BEAMS`` and no missing beam was sent.
+   * - ``top_reopen``
+     - Two beams with passes 2 and 3. ``BEAMS`` falls to 1 at frame 1,024
+       and returns to 2 at frame 2,048, both inside block 0 of beam 1 in
+       passes 2 and 3. Block 0 of each must have exactly one job and one
+       summary, closed at the removal, and beam 1 must write pass 2 again
+       from position 0 of its block 1, which is searched from there.
+   * - ``top_commit_frame0``
+     - A COMMIT written after RUN and before the first spectrum adds a
+       beam, enables pass 1, raises ``SNR_THR`` and changes beam 0's mask.
+       It must activate at frame 0, so ``COMMIT_PENDING`` is set after the
+       write and clear at the end, block 0 of beam 0 carries the new
+       threshold with a data start of type *start*, and the added beam has
+       a pass-1 job.
 
 Nothing at the ports shows which spectrum was dropped, because
 ``s_axis_spec_tready`` stays high and the rate at which ingest empties its

@@ -46,6 +46,7 @@
 
     function bit control_test();
       if (test inside {"stop_open", "drop_stray"}) return 1;
+      if (drop_run_test()) return 1;
       return test inside {"desc_loss", "stop_frame", "stop_shed", "stop_held", "kill_half", "bresp_hold",
                           "carry_err_late"};
     endfunction
@@ -118,6 +119,7 @@
           frame_cycles = 400;
           allow_shed = 1;
         end
+        "drop_stop", "drop_beams", "reopen", "commit_frame0": configure_drop_run();
         default: ;
       endcase
     endfunction
@@ -219,6 +221,7 @@
         end
         "bresp_hold": bresp_hold_test();
         "carry_err_late": carry_err_late_test();
+        "drop_stop", "drop_beams", "reopen", "commit_frame0": drop_run_traffic();
         default: traffic(frames);
       endcase
     endtask
@@ -394,6 +397,7 @@
         end
         "bresp_hold": bresp_hold_checks();
         "carry_err_late": carry_err_late_checks();
+        "drop_stop", "drop_beams", "reopen", "commit_frame0": drop_run_checks();
         default: ;
       endcase
     endfunction
@@ -564,7 +568,7 @@
             source.send(stray_beam, SpecBeats, stray);
             repeat (LossWindow) @(posedge sif.clk);
             stray_arrival_drops = drop_arrivals - drops_at_start;
-            model.spectrum(stray_beam, SpecBeats, stray);
+            model.spectrum(stray_beam, SpecBeats, stray, stray_arrival_drops != 0);
             stray_frame = t;
             stray_after = b;
             $display("[%0d] stray beam %0d sent in frame %0d after dropped beam %0d, %0d drops on arrival",
@@ -825,4 +829,214 @@
       if (carry_err_at >= 0 && carry_err_at > carry_err_released_at + 100_000)
         fail("the failed carry write came more than 100,000 cycles after the release, not in job 3's last round");
       if (next == null || !next.evaluated) fail($sformatf("job %0d was not reported", CarryErrJob + 1));
+    endfunction
+
+    // RUNS OF DROPPED SLOTS, REOPENED BLOCKS AND A COMMIT BEFORE FRAME 0
+    int run_sent = 0;  // spectra sent from the start of the write hold
+    int run_lost = 0;  // of them, dropped on arrival
+    int run_frame_lo = -1;  // FRAME_LO after STOP
+    int run_processed = -1;  // spectra of the hold that ingest had begun at STOP
+    int run_discarded_lost = 0;  // dropped spectra discarded by STOP
+    bit run_last_lost = 0;  // the last spectrum before STOP was dropped
+    int run_most_walked = 0;
+    bit [31:0] commit_status = 0;  // STATUS after the COMMIT written before frame 0
+    int commit_beams = 0;
+
+    function bit drop_run_test();
+      return test inside {"drop_stop", "drop_beams", "reopen", "commit_frame0"};
+    endfunction
+
+    function void configure_drop_run();
+      case (test)
+        // one beam, so that every spectrum begins a frame and FRAME_LO counts those ingest began
+        "drop_stop": begin
+          beams = 1;
+          pass_en = 4'b0001;
+          frames = 700;
+          lose_from = 600;
+          lose_frames = 80;
+        end
+        // half of MAX_BEAMS, every beam sent in order
+        "drop_beams": begin
+          beams = max_beams / 2;
+          frames = 1300;
+          lose_from = 600;
+          lose_frames = 30;
+        end
+        // beam 1 leaves at frame 1,024 and returns at 2,048, inside its block 0 of passes 2 and 3
+        "reopen": begin
+          beams = 2;
+          pass_en = 4'b1100;
+          frames = 3300;
+        end
+        // BEAMS, PASS_EN, SNR_THR and beam 0's mask committed after RUN, before any spectrum
+        "commit_frame0": begin
+          if (beams < 2) beams = 2;
+          if (beams >= max_beams) beams = max_beams - 1;
+          pass_en = 4'b0001;
+          frames = 1300;
+          frame_cycles = 400 + 260 * (beams + 1) * 2;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    task drop_run_traffic();
+      case (test)
+        "drop_stop": drop_stop_traffic();
+        "drop_beams": lossy_traffic(frames);
+        "reopen": reopen_traffic();
+        "commit_frame0": commit_frame0_traffic();
+        default: ;
+      endcase
+    endtask
+
+    // STOP is written while the write channel is held and every spectrum is dropped into the
+    // run. The spectra of the hold are kept from the model until FRAME_LO, read after STOP,
+    // tells how many ingest began. The model takes those and discards the rest.
+    task drop_stop_traffic();
+      longint start = cycle;
+      int beam_q[$];
+      bit lost_q[$];
+      byte unsigned data_q[$][Channels];
+      bit err;
+      bit [31:0] value;
+      longint begun;
+      for (int f = 0; f < lose_from + lose_frames; f++) begin
+        byte unsigned data[Channels];
+        int drops_at_start = drop_arrivals;
+        int lost;
+        bit held = f >= lose_from;
+        while (cycle < start + longint'(f) * frame_cycles) @(posedge sif.clk);
+        if (f == lose_from) begin
+          mem.hold_write = 1;
+          begun = model.frames_begun;
+        end
+        gen.spectrum(0, f, data);
+        mark_beat = 1;
+        source.send(0, SpecBeats, data);
+        repeat (held ? LossWindow : DropWindow) @(posedge sif.clk);
+        lost = drop_arrivals - drops_at_start;
+        if (lost > 1) fail($sformatf("%0d drops on arrival within spectrum %0d", lost, f));
+        if (!held) model.spectrum(0, SpecBeats, data, lost != 0);
+        else begin
+          beam_q.push_back(0);
+          lost_q.push_back(lost != 0);
+          data_q.push_back(data);
+          run_sent++;
+          if (lost != 0) run_lost++;
+        end
+        run_last_lost = lost != 0;
+      end
+      apb.write(RegCmd, CmdStop, err);
+      if (err) fail("STOP ended in PSLVERR");
+      $display("[%0d] STOP with the write channel held, %0d of %0d spectra of the hold dropped, the last %s",
+               cycle, run_lost, run_sent, run_last_lost ? "dropped" : "stored");
+      reg_read(16'h0030, value);
+      run_frame_lo = value;
+      run_processed = int'(longint'(value) - begun);
+      if (run_processed < 0 || run_processed > run_sent) begin
+        fail($sformatf("FRAME_LO %0d after STOP, %0d frames before the hold and %0d sent in it", value,
+                       begun, run_sent));
+        run_processed = run_processed < 0 ? 0 : run_sent;
+      end
+      foreach (beam_q[i])
+        if (i < run_processed) model.spectrum(beam_q[i], SpecBeats, data_q[i], lost_q[i]);
+        else begin
+          model.discard(beam_q[i], SpecBeats, lost_q[i]);
+          if (lost_q[i]) run_discarded_lost++;
+        end
+      if (model.apb_write(RegCmd, CmdStop)) fail("the model refuses STOP");
+      repeat (2000) @(posedge sif.clk);
+      mem.hold_write = 0;
+    endtask
+
+    // BEAMS falls to 1 at the boundary of frame 1,024 and returns to 2 at frame 2,048.
+    task reopen_traffic();
+      longint start = cycle;
+      for (int f = 0; f < frames; f++) begin
+        longint t = model.frame + 1;
+        while (cycle < start + longint'(f) * frame_cycles) @(posedge sif.clk);
+        for (int b = 0; b < (b == 0 ? beams : model.active.beams); b++) spectrum(b, t);
+        if (f == Block - 200 || f == 2 * Block - 200) begin
+          reg_write(RegBeams, f < Block ? 1 : 2);
+          reg_write(RegCmd, CmdCommit);
+        end
+      end
+    endtask
+
+    task commit_frame0_traffic();
+      bit [31:0] value;
+      repeat (200) @(posedge sif.clk);
+      commit_beams = beams + 1;
+      for (int w = 0; w < 24; w++) begin
+        gen.mask[0][w] = gen.mask[0][w] | ($urandom & $urandom & $urandom);
+        reg_write(RegMask + 16'(4 * w), gen.mask[0][w]);
+      end
+      reg_write(RegBeams, commit_beams);
+      reg_write(RegPassEn, 4'b0011);
+      reg_write(RegSnrThr, snr_thr + 16'h0080);
+      reg_write(RegCmd, CmdCommit);
+      reg_read(RegStatus, commit_status);
+      if (!commit_status[1]) fail($sformatf("STATUS %h: no COMMIT_PENDING after a COMMIT while RUNNING", commit_status));
+      reg_read(RegIrqStatus, value);
+      if (value[`IZS_IRQ_COMMIT_DONE]) begin
+        bit err;
+        apb.write(RegIrqStatus, 32'h1 << `IZS_IRQ_COMMIT_DONE, err);
+      end
+      if (!model.commit_pending) fail("the model holds no pending COMMIT before frame 0");
+      beams = commit_beams;
+      pass_en = 4'b0011;
+      traffic(frames);
+      reg_read(RegStatus, value);
+      if (value[1]) fail($sformatf("STATUS %h: COMMIT_PENDING after %0d frames", value, frames));
+    endtask
+
+    function void drop_run_checks();
+      $display("  model: %0d dropped, %0d bad beams, %0d missing, %0d beams passed by runs, %0d drops without a place in a run, %0d frames",
+               model.cnt_dropped, model.cnt_bad_beam, model.cnt_missing, model.run_walked, model.run_no_place,
+               model.frames_begun);
+      case (test)
+        "drop_stop": begin
+          $display("  FRAME_LO %0d after STOP, %0d of %0d spectra of the hold begun, %0d dropped spectra discarded",
+                   run_frame_lo, run_processed, run_sent, run_discarded_lost);
+          if (run_lost <= 2 * max_beams)
+            fail($sformatf("%0d spectra dropped in the hold, the order of %0d was never overrun", run_lost,
+                           2 * max_beams));
+          if (!run_last_lost) fail("the last spectrum before STOP was not dropped, so no run waited");
+          if (run_discarded_lost == 0) fail("STOP discarded no dropped spectrum");
+        end
+        "drop_beams": begin
+          $display("  spectra dropped %0d of %0d sent in frames %0d to %0d", spectra_lost, model.cnt_spectra,
+                   first_lost_frame, last_lost_frame);
+          if (spectra_lost <= 2 * max_beams)
+            fail($sformatf("%0d spectra dropped, the order of %0d was never overrun", spectra_lost, 2 * max_beams));
+          if (beams >= max_beams) fail("BEAMS is not below MAX_BEAMS");
+          if (model.cnt_bad_beam != 0 || model.cnt_missing != 0)
+            fail("the stimulus sent a bad or missing beam, so FRAMING says nothing of the run");
+        end
+        "reopen": begin
+          izs_job job;
+          for (int p = 2; p < Passes; p++) begin
+            int count = 0;
+            foreach (model.streams[1][p].jobs[i]) if (model.streams[1][p].jobs[i].m == 0) count++;
+            job = model.find_job(1, p, 0);
+            if (job == null || !job.evaluated) fail($sformatf("beam 1 pass %0d block 0 was not reported", p));
+            else if (!job.partial || job.vend >= 2047)
+              fail($sformatf("beam 1 pass %0d block 0 was not closed by the removal", p));
+            if (count != 1) fail($sformatf("the model has %0d jobs of beam 1 pass %0d block 0", count, p));
+          end
+          job = model.find_job(1, 2, 1);
+          if (job == null || !job.evaluated) fail("beam 1 pass 2 block 1, where the return begins, was not reported");
+          else if (job.vstart != Block) fail($sformatf("beam 1 pass 2 block 1 starts at tile position %0d", job.vstart));
+        end
+        "commit_frame0": begin
+          izs_job job = model.find_job(commit_beams - 1, 1, 0);
+          if (job == null || !job.evaluated) fail("no pass-1 job of the beam added at frame 0 was reported");
+          job = model.find_job(0, 0, 0);
+          if (job == null || job.snr_thr != snr_thr + 16'h0080 || job.cfg_edge)
+            fail("beam 0 block 0 does not carry the threshold committed for frame 0 as a start");
+        end
+        default: ;
+      endcase
     endfunction

@@ -52,3 +52,10 @@ $(eval $(call sim_test,top_drop_stray,$(TB_F),tb_top,+TEST=drop_stray $(TOP_STAR
 TESTS += top_bresp_hold top_carry_err_late
 $(eval $(call sim_test,top_bresp_hold,$(TB_F),tb_top,+TEST=bresp_hold $(TOP_START)))
 $(eval $(call sim_test,top_carry_err_late,$(TB_F),tb_top,+TEST=carry_err_late $(TOP_START)))
+
+# Runs of dropped slots, a block reopened inside itself and a COMMIT before frame 0
+TESTS += top_drop_stop top_drop_beams top_reopen top_commit_frame0
+$(eval $(call sim_test,top_drop_stop,$(TB_F),tb_top,+TEST=drop_stop $(TOP_START)))
+$(eval $(call sim_test,top_drop_beams,$(TB_F),tb_top,+TEST=drop_beams $(TOP_START)))
+$(eval $(call sim_test,top_reopen,$(TB_F),tb_top,+TEST=reopen $(TOP_START)))
+$(eval $(call sim_test,top_commit_frame0,$(TB_F),tb_top,+TEST=commit_frame0 $(TOP_START)))

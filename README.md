@@ -169,25 +169,26 @@ two data corruption faults are known (the first two lines), and `make pnr` does 
   beam can therefore send up to 32 records for each of its four passes in the time of one
   native block when their blocks end together.
 - A run of dropped slots walks through beams at or above `BEAMS` up to `MAX_BEAMS` - 1, which
-  the specification counts as bad beams that never arrived (design review R25, not tested).
+  the specification counts as bad beams that never arrived (design review R25). In
+  `top_drop_beams` (4 beams on 8, every beam sent in order) no such count reached
+  `CNT_BAD_BEAM` and FRAMING stayed clear.
 - Spectra dropped into a run that still waits when STOP is written are discarded with the run,
-  so they never reach `CNT_DROPPED` and DROP is not raised (design review R27, not tested).
+  so they never reach `CNT_DROPPED` and DROP is not raised (design review R27).
+  `top_drop_stop` fails on this and stays in the suite (`dv/known_issues.txt`).
   Counting drops from ingest's arrival pulse would settle it.
 - A decimated block closed by a removal of its beam or pass and opened again by its return
-  within the same block gets a second job and a second summary (design review R28, not
-  tested).
+  within the same block gets a second job and a second summary (design review R28).
+  `top_reopen` fails on this and stays in the suite (`dv/known_issues.txt`).
 - Ingest keeps the slots of spectra dropped while its order is full as one run of slots
   (see the specification, Input and framing). A dropped spectrum whose beam lies above the
   run's top beam, or whose slots would take the run past 65,536, gets no place, so a frame
   it would have begun merges with the one before (`ingest_run_limit`).
-- The top-level model gives every dropped spectrum a slot of its own, counts the beams
-  skipped before it in `CNT_MISSING` and counts a dropped spectrum of a beam at or above
-  `BEAMS` in `CNT_DROPPED`. The specification counts a beam skipped inside a run in
-  `CNT_DROPPED`, a dropped spectrum whose beam proves bad in `CNT_BAD_BEAM`, and gives no slot
-  to a spectrum the run cannot take. The two agree for a stream in beam order with every beam
-  present, which is all that `top_desc_loss` sends. The ingest unit bench models the run as
-  specified. The model also activates a pending COMMIT only at boundaries after frame 0, where
-  the specification includes frame 0. No test commits between RUN and frame 0.
+- The top-level model is told which spectra ingest dropped on arrival, and takes drops that
+  follow each other as one run of dropped slots. It counts the beams a run walks past with the
+  `BEAMS` of the run's own processing, where ingest counts them with the `BEAMS` active as they
+  arrive, so the two can differ when an activation changes `BEAMS` while a run waits, which no
+  test does. It cannot tell a spectrum dropped for want of a FIFO slot from one dropped into a
+  run, which differ only at the run's limit of 65,536 slots.
 - The specification still says that a spectrum of a beam at or above `BEAMS` inside a run of
   dropped slots moves the run (design review R26). The RTL keeps the frames sent and counts it
   in `CNT_BAD_BEAM` (`top_drop_stray`, beam 6 at `BEAMS` 4 on 8).
