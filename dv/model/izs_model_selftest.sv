@@ -463,13 +463,19 @@ module izs_model_selftest;
       fail("data starts at frame 0 are not of type start");
 
     // beam 1 leaves at frame 1,024 and returns at 2,048: passes 2 and 3 keep one job of block 0,
-    // and pass 2 begins again at block 1
+    // and pass 2 begins again at block 1. A mask change of beam 1 at frame 3,072 merges into
+    // that start.
     start_model(model, 2, 4'b1100);
     for (int f = 0; f < 3300; f++) begin
       if (f == Block - 10 || f == 2 * Block - 10) begin
         err = model.apb_write(RegBeams, f < Block ? 1 : 2);
         err |= model.apb_write(RegCmd, CmdCommit);
         if (err) fail("BEAMS change refused");
+      end
+      if (f == 3 * Block - 10) begin
+        err = model.apb_write(RegMask + 4 * 24, 32'h0000_0F00);
+        err |= model.apb_write(RegCmd, CmdCommit);
+        if (err) fail("mask change refused");
       end
       for (int b = 0; b < model.active.beams; b++) send(model, b, 0);
     end
@@ -482,7 +488,7 @@ module izs_model_selftest;
     end
     job = model.find_job(1, 2, 1);
     checks++;
-    if (job == null || job.vstart != Block || !job.partial || !job.cold_start)
+    if (job == null || job.vstart != Block || !job.partial || job.cfg_edge || !job.cold_start)
       fail("beam 1 pass 2 block 1 does not begin the return at its first position");
     checks++;
     if (model.find_job(1, 3, 1) != null) fail("beam 1 pass 3 has a job of block 1 before its first sample");
