@@ -838,7 +838,6 @@
     int run_processed = -1;  // spectra of the hold that ingest had begun at STOP
     int run_discarded_lost = 0;  // dropped spectra discarded by STOP
     bit run_last_lost = 0;  // the last spectrum before STOP was dropped
-    int run_most_walked = 0;
     bit [31:0] commit_status = 0;  // STATUS after the COMMIT written before frame 0
     int commit_beams = 0;
 
