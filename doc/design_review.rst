@@ -236,7 +236,7 @@ added rows R21 to R28, and two of those are not fixed yet.
        ``CNT_BAD_BEAM`` and raise FRAMING, though none arrived.
      - moderate
      - None yet. Listed in the README known issues.
-     - Not tested
+     - ``top_drop_beams``
    * - R26
      - BEAMS 8, a run of dropped slots with last beam 3, then a stray beam 20
        and beam 4. The stray beam moves the run to 20, beam 4 begins a new
@@ -255,7 +255,7 @@ added rows R21 to R28, and two of those are not fixed yet.
        of ``top_bresp_hold`` without the drop notices read 2,246 in
        ``FRAME_LO`` after 4,296 frames sent, which this case would explain but
        which was not checked. Listed in the README known issues.
-     - Not tested
+     - ``top_drop_stop`` (fails, listed in ``dv/known_issues.txt``)
    * - R28
      - BEAMS drops to 1 at frame 8,192 and returns to 2 at frame 9,216 with
        passes 2 and 3 on. Pass-3 block 1 of beam 1 is closed by the removal
@@ -267,8 +267,8 @@ added rows R21 to R28, and two of those are not fixed yet.
        block's number in the close marks. Samples of the closed block are not
        sent, so the start carried from the close lands on position 0 of the
        next block. RUN clears the flags. The rule is in the specification
-       (Valid data). No top-level test runs the case.
+       (Valid data).
      - ``scrunch_reopen`` (removal and return on native block boundaries at
        frames 13,312 and 14,336, and a ``PASS_EN`` change at 12,288 and
        13,312, where the held blocks end within about one native block),
-       ``scrunch_pass_enable``
+       ``scrunch_pass_enable``, ``top_reopen``
