@@ -42,12 +42,14 @@ module izs_invariants #(
     input logic [ 39:0] m_axi_awaddr,
     input logic         m_axi_bvalid,
     input logic         m_axi_bready,
+    input logic [  1:0] m_axi_bresp,
     input logic         m_axi_arvalid,
     input logic         m_axi_arready,
     input logic [ 39:0] m_axi_araddr
 );
   localparam int Buffers = MAX_BEAMS * 16;
   localparam longint Region = longint'(MAX_BEAMS) << 25;
+  localparam longint CarryRegion = longint'(MAX_BEAMS) << 20;
 
   typedef int unsigned sums_t[32];
 
@@ -65,11 +67,22 @@ module izs_invariants #(
   bit readable[Buffers];
   int aw_keys[$];
 
+  // CARRY RECORD STATE
+  // Records by index from CARRY_BASE in steps of 256 bytes, -1 outside the region.
+  int aw_records[$];
+  int carry_pending[int];  // writes accepted and awaiting B
+  bit carry_failed[int];  // last write answered with an error, none accepted since
+  int ar_waited_on = -1;  // record of the AR on offer, while one of its writes was pending
+  int carry_writes = 0;
+  int carry_write_errors = 0;
+  int carry_reads_checked = 0;
+
   // one flag per invariant, set for a cycle on a violation
   bit dead_row_bad = 0;
   bit trial0_bad = 0;
   bit order_bad = 0;
   bit read_bad = 0;
+  bit carry_bad = 0;
   int trial0_checked = 0;
   int reads_checked = 0;
 
@@ -84,15 +97,30 @@ module izs_invariants #(
     return int'(off >> 21);
   endfunction
 
+  function automatic int record_of(logic [39:0] addr);
+    logic [39:0] off = addr - mem_base - 40'(Region);
+    if (longint'(off) >= CarryRegion) return -1;
+    return int'(off >> 8);
+  endfunction
+
+  function automatic string record_name(int record);
+    return $sformatf("beam %0d pass %0d trial %0d", record >> 12, (record >> 10) & 3, record & 1023);
+  endfunction
+
   always @(posedge clk) begin
     dead_row_bad <= 0;
     trial0_bad <= 0;
     order_bad <= 0;
     read_bad <= 0;
+    carry_bad <= 0;
     if (rst_n !== 1'b1) begin
       sums.delete();
       halves.delete();
       aw_keys.delete();
+      aw_records.delete();
+      carry_pending.delete();
+      carry_failed.delete();
+      ar_waited_on = -1;
       foreach (have_k[i]) begin
         have_k[i] = 0;
         next_beat[i] = 0;
@@ -173,6 +201,49 @@ module izs_invariants #(
         end
       end
 
+      // carry records: a read waits for the B of every write of its record accepted before
+      // it, and a record whose last write failed is not read again
+      if (m_axi_awvalid === 1 && m_axi_awready === 1) begin
+        automatic int record = record_of(m_axi_awaddr);
+        aw_records.push_back(record);
+        if (record >= 0) begin
+          carry_writes++;
+          carry_failed[record] = 0;
+          if (!carry_pending.exists(record)) carry_pending[record] = 0;
+          carry_pending[record]++;
+        end
+      end
+      if (m_axi_arvalid === 1) begin
+        automatic int record = record_of(m_axi_araddr);
+        if (record >= 0 && carry_pending.exists(record) && carry_pending[record] > 0) ar_waited_on = record;
+        if (m_axi_arready === 1 && record >= 0) begin
+          carry_reads_checked++;
+          if (ar_waited_on == record) begin
+            carry_bad <= 1;
+            $error("carry read of %s at %h issued while a write of the record awaited its B",
+                   record_name(record), m_axi_araddr);
+          end
+          if (carry_failed.exists(record) && carry_failed[record]) begin
+            carry_bad <= 1;
+            $error("carry read of %s at %h after its last write was answered with an error",
+                   record_name(record), m_axi_araddr);
+          end
+        end
+        if (m_axi_arready === 1) ar_waited_on = -1;
+      end
+      if (m_axi_bvalid === 1 && m_axi_bready === 1 && aw_records.size() > 0) begin
+        automatic int record = aw_records.pop_front();
+        if (record >= 0) begin
+          carry_pending[record]--;
+          if (m_axi_bresp[1] === 1) carry_write_errors++;
+          // a later write of the record, already accepted, decides what the next read sees
+          if (carry_pending[record] == 0) begin
+            carry_pending.delete(record);
+            if (m_axi_bresp[1] === 1) carry_failed[record] = 1;
+          end
+        end
+      end
+
       // buffers: writes outstanding until their B, readable once the writer reports the block done
       if (m_axi_awvalid === 1 && m_axi_awready === 1) begin
         automatic int key = buffer_of(m_axi_awaddr);
@@ -230,6 +301,12 @@ module izs_invariants #(
     izs_tb_pkg::assert_failures++;
     $error("invariant failed: one block per spectrum");
   end
+  a_carry_read_after_write :
+  assert property (@(posedge clk) !carry_bad)
+  else begin
+    izs_tb_pkg::assert_failures++;
+    $error("invariant failed: carry read after its record's write response");
+  end
   a_read_after_last_b :
   assert property (@(posedge clk) !read_bad)
   else begin
@@ -237,9 +314,12 @@ module izs_invariants #(
     $error("invariant failed: read after the last write response");
   end
 
-  final
+  final begin
     $display("invariants: trial 0 checked on %0d tree1 beats, %0d buffer reads checked",
              trial0_checked, reads_checked);
+    $display("invariants: %0d carry reads checked against %0d carry writes, %0d of them failed",
+             carry_reads_checked, carry_writes, carry_write_errors);
+  end
 endmodule
 
 bind izs_top izs_invariants #(
@@ -281,6 +361,7 @@ bind izs_top izs_invariants #(
     .m_axi_awaddr(m_axi_awaddr),
     .m_axi_bvalid(m_axi_bvalid),
     .m_axi_bready(m_axi_bready),
+    .m_axi_bresp(m_axi_bresp),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_araddr(m_axi_araddr)
