@@ -46,6 +46,7 @@
 
     function bit control_test();
       if (test inside {"stop_open", "drop_stray"}) return 1;
+      if (test inside {"carry_hold"}) return 1;
       return test inside {"desc_loss", "stop_frame", "stop_shed", "stop_held", "kill_half", "bresp_hold",
                           "carry_err_late"};
     endfunction
@@ -117,6 +118,13 @@
           frames = 5 * Block + 100;
           frame_cycles = 400;
           allow_shed = 1;
+        end
+        // each job's last tile waits for the next job, so jobs of the stream run back to back
+        "carry_hold": begin
+          beams = 1;
+          pass_en = 4'b0001;
+          frames = 6 * Block + 200;
+          frame_cycles = 300;
         end
         default: ;
       endcase
@@ -219,6 +227,7 @@
         end
         "bresp_hold": bresp_hold_test();
         "carry_err_late": carry_err_late_test();
+        "carry_hold": carry_hold_test();
         default: traffic(frames);
       endcase
     endtask
@@ -394,6 +403,7 @@
         end
         "bresp_hold": bresp_hold_checks();
         "carry_err_late": carry_err_late_checks();
+        "carry_hold": carry_hold_checks();
         default: ;
       endcase
     endfunction
@@ -703,16 +713,18 @@
     // The last burst of job 3's last tile is held in memory until job 4 is queued. Once it is
     // let go, job 3 computes its last tile, and its carry write of trial 1,020 in the last
     // round ends in SLVERR. Job 4 issues its first reads at about the same time, so the error
-    // response is held until 400 cycles after job 4's first read, for at most 2,000 cycles,
-    // which stays below the writer's 32 outstanding bursts. A failed carry write makes the
-    // next job of the stream start cold, so the model runs job 4 cold.
+    // response is held until 400 cycles after job 4's first tile read (trial region 0 of either
+    // of its buffers), for at most 2,000 cycles, which stays below the writer's 32 outstanding
+    // bursts. A failed carry write makes the next job of the stream start cold, so the model
+    // runs job 4 cold. Job 4's carry reads of trials 0 to 991 must also wait for the responses
+    // of job 3's last carry writes, which the port tally of the carry_hold test checks.
     localparam int CarryErrJob = 3;
     localparam int CarryErrTrial = 1020;
     localparam int CarryErrAfterStart = 400;
     localparam int CarryErrMaxHold = 2000;
     izs_tb_err_rule carry_err_rule;
     longint carry_err_released_at = -1;  // memory cycles
-    longint carry_err_next_read_at = -1;  // first read of the next job's own buffer
+    longint carry_err_next_read_at = -1;  // first tile read of the next job
     longint carry_err_next_carry_at = -1;
     int carry_err_next_carry_reads = 0;  // carry reads of tile 0 before the error response
     longint carry_err_at = -1;  // the failed write's address accepted
@@ -736,19 +748,13 @@
       join_none
     endtask
 
-    function longint carry_err_next_start();
-      if (carry_err_next_read_at < 0) return carry_err_next_carry_at;
-      if (carry_err_next_carry_at < 0) return carry_err_next_read_at;
-      return carry_err_next_read_at < carry_err_next_carry_at ? carry_err_next_read_at :
-          carry_err_next_carry_at;
-    endfunction
-
     task watch_carry_err_resp();
       while (carry_err_resp_at < 0) begin
         @(posedge sif.clk);
         if (aif.bvalid === 1 && aif.bready === 1 && aif.bresp[1] === 1) begin
           carry_err_resp_at = mem.cycle;
-          $display("[%0d] error response of the carry write of trial %0d taken", cycle, CarryErrTrial);
+          $display("[%0d] error response of the carry write of trial %0d taken on memory cycle %0d", cycle,
+                   CarryErrTrial, mem.cycle);
         end
       end
     endtask
@@ -758,6 +764,7 @@
     task watch_carry_err();
       bit [39:0] carry = model.mem_base + 40'(max_beams) * (40'd1 << 25);
       bit [39:0] own = model.mem_base + 40'((CarryErrJob + 1) % 4) * (40'd1 << 21);
+      bit [39:0] overlap = model.mem_base + 40'(CarryErrJob % 4) * (40'd1 << 21);
       izs_tb_burst seen[$];
       izs_tb_burst failed;
       fork
@@ -767,13 +774,14 @@
         @(negedge sif.clk);
         if (carry_err_at < 0 && carry_err_rule.hits > 0) begin
           carry_err_at = mem.cycle;
-          $display("[%0d] carry write of trial %0d accepted, to be answered with SLVERR", cycle, CarryErrTrial);
+          $display("[%0d] carry write of trial %0d accepted on memory cycle %0d, to be answered with SLVERR", cycle,
+                   CarryErrTrial, mem.cycle);
         end
         if (failed == null)
           foreach (mem.b_q[i])
             if (mem.b_q[i].resp != 0 && mem.b_q[i].addr == carry_err_rule.lo) failed = mem.b_q[i];
         if (failed != null && carry_err_resp_at < 0) begin
-          longint start = carry_err_next_start();
+          longint start = carry_err_next_read_at;
           if ((start >= 0 && mem.cycle >= start + CarryErrAfterStart) || mem.cycle >= carry_err_at + CarryErrMaxHold)
             failed.ready_at = mem.cycle;
           else failed.ready_at = longint'(1) << 61;
@@ -784,12 +792,18 @@
           if (b.beat != 0 || seen.find_first_index(x) with (x == b) .size() != 0) continue;
           seen.push_back(b);
           if (seen.size() > 64) void'(seen.pop_front());
-          if (b.addr >= own && b.addr < own + (40'd1 << 16) && carry_err_next_read_at < 0) begin
+          if (((b.addr >= own && b.addr < own + (40'd1 << 16)) ||
+               (b.addr >= overlap && b.addr < overlap + (40'd1 << 16))) && carry_err_next_read_at < 0) begin
             carry_err_next_read_at = mem.cycle;
-            $display("[%0d] job %0d reads its own buffer", cycle, CarryErrJob + 1);
+            $display("[%0d] job %0d issues its first tile read, at %h on memory cycle %0d", cycle, CarryErrJob + 1,
+                     b.addr, mem.cycle);
           end
           if (b.addr >= carry && b.addr < carry + 40'(32 << 8)) begin
-            if (carry_err_next_carry_at < 0) carry_err_next_carry_at = mem.cycle;
+            if (carry_err_next_carry_at < 0) begin
+              carry_err_next_carry_at = mem.cycle;
+              $display("[%0d] job %0d issues its first carry read, trial %0d on memory cycle %0d", cycle,
+                       CarryErrJob + 1, (b.addr - carry) >> 8, mem.cycle);
+            end
             if (carry_err_resp_at < 0) carry_err_next_carry_reads++;
           end
         end
@@ -802,6 +816,7 @@
       izs_tb_watch_pkg::trace = verbose;
       fork
         hold_reads();
+        carry_hold_ports();
       join_none
       for (longint f = 0; f < frames; f++) begin
         if (f == (CarryErrJob + 2) * Block + 20) carry_err_release(hold);
@@ -811,18 +826,299 @@
 
     function void carry_err_late_checks();
       izs_job next = model.find_job(0, 0, CarryErrJob + 1);
-      $display("  read released on memory cycle %0d, job %0d first read its buffer on %0d and a carry record of tile 0 on %0d (%0d carry reads before the error response), failed carry write accepted on %0d and answered on %0d",
+      $display("  read released on memory cycle %0d, job %0d first read a tile on %0d and a carry record of tile 0 on %0d (%0d carry reads before the error response), failed carry write accepted on %0d and answered on %0d",
                carry_err_released_at, CarryErrJob + 1, carry_err_next_read_at, carry_err_next_carry_at,
                carry_err_next_carry_reads, carry_err_at, carry_err_resp_at);
       if (next != null && next.records.size() > 0)
         $display("  model summary of job %0d: %s", CarryErrJob + 1, next.records[next.records.size()-1].show());
       if (carry_err_rule == null || carry_err_rule.hits != 1)
         fail($sformatf("the carry write of trial %0d was not answered with exactly one error", CarryErrTrial));
-      if (carry_err_next_read_at < 0) fail($sformatf("job %0d never read its own buffer", CarryErrJob + 1));
+      if (carry_err_next_read_at < 0) fail($sformatf("job %0d never read a tile", CarryErrJob + 1));
       if (carry_err_resp_at < 0) fail("the error response was never taken");
-      else if (carry_err_next_start() < 0 || carry_err_resp_at <= carry_err_next_start())
-        fail($sformatf("the error response came before job %0d issued a read", CarryErrJob + 1));
+      else if (carry_err_next_read_at < 0 || carry_err_resp_at <= carry_err_next_read_at)
+        fail($sformatf("the error response came before job %0d issued a tile read", CarryErrJob + 1));
+      if (stream_bad > 0)
+        fail($sformatf("%0d carry reads while a last-tile carry write of the job before awaited its B", stream_bad));
       if (carry_err_at >= 0 && carry_err_at > carry_err_released_at + 100_000)
         fail("the failed carry write came more than 100,000 cycles after the release, not in job 3's last round");
       if (next == null || !next.evaluated) fail($sformatf("job %0d was not reported", CarryErrJob + 1));
+    endfunction
+
+    // CARRY WRITE RESPONSES HELD ACROSS A JOB CHANGE
+    // The last burst of each job's last tile is held in memory until 20 frames after the next
+    // job of beam 0 pass 0 is released, so the two jobs run back to back. The response of the
+    // job's last carry write (the 32nd of trials 992 to 1,023) is then held, and every later one
+    // waits behind it, until 5,000 to 30,000 cycles after the next job has read a tile, so that
+    // job's carry reads must wait. An earlier write of the last tile is not held, because the
+    // back end would then stall on its remaining carry writes and the next job could not start.
+    // Further holds of 20,000 to 40,000 cycles come at random times inside jobs. The writer
+    // stalls behind a held response, so ingest drops spectra, which the model is told on arrival.
+    //
+    // Three carry writes end in SLVERR at random frames of blocks 1 to 3, the last in a last
+    // tile. The job of a failed write is given by the count of writes of its record, since every
+    // job of the stream is searched and writes each record once. The model starts the job after
+    // it cold.
+    //
+    // A carry read of trials 0 to 991 while a carry write of trials 992 to 1,023 of the same
+    // stream awaits its B is a read of a later job than that write, because a job reads the
+    // record of a trial before its tile and writes it after, in tile order. Such a read is
+    // counted as a failure.
+    localparam int LastTileTrial = 992;
+    localparam int HoldReleaseMin = 5_000;
+    localparam int HoldReleaseMax = 30_000;
+    localparam int HoldMax = 120_000;
+    localparam int CarryHoldErrors = 3;
+    localparam int ChainRelease = 20;  // frames after the next job's release
+
+    int hold_lengths[$];  // memory cycles of each hold of a last-tile carry write
+    int hold_next_reads[$];  // tile reads of the next job when it ended
+    int hold_next_carry[$];  // memory cycles from the release to the next job's first carry read
+    int random_holds = 0;
+    int hold_lost = 0;
+    int chain_holds = 0;
+    int stream_bad = 0;  // carry reads of a later job while a last-tile write awaited its B
+    int last_pending[int];  // last-tile carry writes awaiting B, by stream
+    int carry_write_count[int];  // carry writes accepted, by record
+    int last_tile_writes[int];  // carry writes of trials 992 to 1,023 accepted, by job
+    int final_record = -1;  // record of the newest job's last carry write
+    int first_tile_reads = 0;  // reads of trial region 0 since the last read of region 31
+    longint latest_carry_read_at = -1;  // memory cycle of the newest carry read of trials 0 to 991
+    izs_tb_err_rule hold_rules[$];
+    int hold_rule_trial[$];
+    int hold_rule_job[$];  // job of the failed write, -1 while not hit
+
+    function bit [39:0] carry_base_addr();
+      return model.mem_base + 40'(max_beams) * (40'd1 << 25);
+    endfunction
+
+    function int carry_record_of(bit [39:0] addr);
+      bit [39:0] off = addr - carry_base_addr();
+      if (longint'(off) >= longint'(max_beams) << 20) return -1;
+      return int'(off >> 8);
+    endfunction
+
+    // Port tally of carry writes by record and stream, tile reads, and the stream check.
+    task carry_hold_ports();
+      int aw_record[$];
+      forever begin
+        @(posedge sif.clk);
+        if (rif.rst_n !== 1'b1) continue;
+        if (aif.awvalid === 1 && aif.awready === 1) begin
+          int r = carry_record_of(aif.awaddr);
+          aw_record.push_back(r);
+          if (r >= 0) begin
+            if (!carry_write_count.exists(r)) carry_write_count[r] = 0;
+            carry_write_count[r]++;
+            if ((r & 1023) >= LastTileTrial) begin
+              int job = carry_write_count[r] - 1;
+              if (!last_pending.exists(r >> 10)) last_pending[r>>10] = 0;
+              last_pending[r>>10]++;
+              if (!last_tile_writes.exists(job)) last_tile_writes[job] = 0;
+              last_tile_writes[job]++;
+              if (last_tile_writes[job] == 1024 - LastTileTrial) final_record = r;
+            end
+          end
+        end
+        if (aif.arvalid === 1 && aif.arready === 1) begin
+          int r = carry_record_of(aif.araddr);
+          int region = int'((aif.araddr - model.mem_base) >> 16) & 31;
+          if (r < 0 && region == 31) first_tile_reads = 0;
+          if (r < 0 && region == 0) first_tile_reads++;
+          if (r >= 0 && (r & 1023) < LastTileTrial) latest_carry_read_at = mem.cycle;
+          if (r >= 0 && (r & 1023) < LastTileTrial && last_pending.exists(r >> 10) && last_pending[r>>10] > 0) begin
+            stream_bad++;
+            if (stream_bad <= 10)
+              $display("[%0d] carry read of beam %0d pass %0d trial %0d with %0d last-tile carry writes awaiting B",
+                       cycle, r >> 12, (r >> 10) & 3, r & 1023, last_pending[r>>10]);
+          end
+        end
+        if (aif.bvalid === 1 && aif.bready === 1 && aw_record.size() > 0) begin
+          int r = aw_record.pop_front();
+          if (r >= 0 && (r & 1023) >= LastTileTrial) last_pending[r>>10]--;
+        end
+      end
+    endtask
+
+    // Each job's last tile waits for the next job's release. The first read of the last burst
+    // of slot m mod 4 after job m - 1's release is job m's own.
+    task carry_hold_chain();
+      for (int m = 0; (m + 2) * Block + ChainRelease < frames; m++) begin
+        bit [39:0] addr = last_burst(m % 4, 31);
+        izs_tb_burst held = null;
+        while (held == null) begin
+          @(negedge sif.clk);
+          foreach (mem.r_list[i]) if (mem.r_list[i].addr == addr && mem.r_list[i].beat == 0) held = mem.r_list[i];
+        end
+        held.ready_at = longint'(1) << 61;
+        $display("[%0d] holding job %0d's read at %h until frame %0d", cycle, m, addr, (m + 2) * Block + ChainRelease);
+        wait (model.frame >= (m + 2) * Block + ChainRelease);
+        held.ready_at = mem.cycle + 200;
+        chain_holds++;
+      end
+    endtask
+
+    // Holds the last carry write of each job, and random ones inside jobs.
+    task carry_hold_bresp();
+      int held_job = -1;
+      longint next_random = mem.cycle + $urandom_range(250_000, 450_000);
+      forever begin
+        izs_tb_burst held = null;
+        longint start;
+        int trial = -1;
+        @(negedge sif.clk);
+        foreach (mem.b_q[i]) begin
+          int r = carry_record_of(mem.b_q[i].addr);
+          if (r < 0 || r != final_record || held != null || (mem.b_busy && i == 0) ||
+              mem.b_q[i].ready_at > longint'(1) << 60 || carry_write_count[r] - 1 <= held_job)
+            continue;
+          held_job = carry_write_count[r] - 1;
+          // a job without a released successor has nothing to hold up
+          if (model.find_job(0, 0, held_job + 1) == null) continue;
+          held = mem.b_q[i];
+          trial = r & 1023;
+        end
+        // random holds end before the input does
+        if (held == null && mem.cycle >= next_random && model.frame < frames - 200 && mem.b_q.size() > 0 &&
+            !(mem.b_busy && mem.b_q.size() == 1))
+          held = mem.b_q[$];
+        if (held == null) continue;
+        start = mem.cycle;
+        held.ready_at = longint'(1) << 61;
+        if (trial >= 0) begin
+          longint release_at = -1;
+          $display("[%0d] holding the response of job %0d's carry write of trial %0d on memory cycle %0d, %0d tile reads of the next job so far",
+                   cycle, held_job, trial, start, first_tile_reads);
+          while (release_at < 0 || mem.cycle < release_at) begin
+            if (release_at < 0 && first_tile_reads > 0) begin
+              release_at = mem.cycle + $urandom_range(HoldReleaseMin, HoldReleaseMax);
+              $display("[%0d] the next job reads tiles on memory cycle %0d, %0d cycles into the hold", cycle, mem.cycle,
+                       mem.cycle - start);
+            end
+            if (mem.cycle >= start + HoldMax) break;
+            @(negedge sif.clk);
+          end
+          held.ready_at = mem.cycle;
+          hold_lengths.push_back(int'(mem.cycle - start));
+          hold_next_reads.push_back(first_tile_reads);
+          $display("[%0d] response released on memory cycle %0d after %0d cycles, %0d tile reads of the next job, %0d responses waiting",
+                   cycle, mem.cycle, mem.cycle - start, first_tile_reads, mem.b_q.size());
+          fork
+            automatic longint released = mem.cycle;
+            automatic longint seen = latest_carry_read_at;
+            begin
+              while (latest_carry_read_at == seen && mem.cycle < released + HoldMax) @(negedge sif.clk);
+              if (latest_carry_read_at == seen) begin
+                hold_next_carry.push_back(-1);
+                $display("[%0d] no carry read in the %0d cycles after the release", cycle, HoldMax);
+              end else begin
+                hold_next_carry.push_back(int'(latest_carry_read_at - released));
+                $display("[%0d] first carry read after the release on memory cycle %0d", cycle, latest_carry_read_at);
+              end
+            end
+          join_none
+        end else begin
+          int length = $urandom_range(20_000, 40_000);
+          random_holds++;
+          $display("[%0d] holding the response of %h for %0d cycles", cycle, held.addr, length);
+          repeat (length) @(negedge sif.clk);
+          held.ready_at = mem.cycle;
+        end
+        next_random = mem.cycle + $urandom_range(250_000, 450_000);
+      end
+    endtask
+
+    // Arms the error rules at random frames and marks the job after each failed write cold.
+    task carry_hold_errors();
+      int at[$];
+      // one error per block of input from block 1, so that each hits another job
+      for (int n = 0; n < CarryHoldErrors; n++) at.push_back($urandom_range((n + 1) * Block + 100, (n + 2) * Block - 100));
+      foreach (at[n]) begin
+        izs_tb_err_rule rule = new();
+        int trial = n == CarryHoldErrors - 1 ? $urandom_range(LastTileTrial, 1023) : $urandom_range(0, LastTileTrial - 1);
+        wait (model.frame >= at[n]);
+        rule.is_read = 0;
+        rule.lo = carry_base_addr() + 40'(trial << 8);
+        rule.hi = rule.lo + 255;
+        mem.rules.push_back(rule);
+        hold_rules.push_back(rule);
+        hold_rule_trial.push_back(trial);
+        hold_rule_job.push_back(-1);
+        $display("[%0d] frame %0d: the next carry write of trial %0d ends in SLVERR", cycle, model.frame, trial);
+        fork
+          automatic int k = n;
+          automatic int t = trial;
+          automatic izs_tb_err_rule watched = rule;
+          begin
+            izs_job next;
+            while (watched.hits == 0) @(negedge sif.clk);
+            // the tally of this write is taken on the same rising edge
+            hold_rule_job[k] = carry_write_count[t] - 1;
+            $display("[%0d] carry write of trial %0d by job %0d accepted on memory cycle %0d, to be answered with SLVERR, job %0d starts cold",
+                     cycle, t, hold_rule_job[k], mem.cycle, hold_rule_job[k] + 1);
+            while (model.find_job(0, 0, hold_rule_job[k] + 1) == null && model.frame < frames) @(posedge sif.clk);
+            next = model.find_job(0, 0, hold_rule_job[k] + 1);
+            if (next != null) next.cold_start = 1;
+          end
+        join_none
+      end
+    endtask
+
+    task carry_hold_test();
+      longint start = cycle;
+      fork
+        carry_hold_ports();
+        carry_hold_chain();
+        carry_hold_bresp();
+        carry_hold_errors();
+      join_none
+      for (int f = 0; f < frames; f++) begin
+        longint t = model.frame + 1;
+        while (cycle < start + longint'(f) * frame_cycles) @(posedge sif.clk);
+        for (int b = 0; b < beams; b++) begin
+          byte unsigned data[Channels];
+          int drops_at_start = drop_arrivals;
+          int lost;
+          gen.spectrum(b, t, data);
+          source.send(b, SpecBeats, data);
+          repeat (DropWindow) @(posedge sif.clk);
+          lost = drop_arrivals - drops_at_start;
+          if (lost > 1) fail($sformatf("%0d drops on arrival within one spectrum", lost));
+          if (lost != 0) hold_lost++;
+          model.spectrum(b, SpecBeats, data, lost != 0);
+        end
+      end
+    endtask
+
+    function void carry_hold_checks();
+      int waited = 0;
+      foreach (hold_next_reads[i]) if (hold_next_reads[i] > 0) waited++;
+      $display("  %0d last-tile holds (cycles:%s), %0d of them with tile reads of the next job, first carry read after the release (cycles, -1 none):%s",
+               hold_lengths.size(), join_ints(hold_lengths), waited, join_ints(hold_next_carry));
+      $display("  %0d chained tile holds, %0d random holds, %0d spectra dropped", chain_holds, random_holds, hold_lost);
+      foreach (hold_rules[n]) begin
+        izs_job writer = model.find_job(0, 0, hold_rule_job[n]);
+        $display("  carry write error %0d: trial %0d, job %0d, record written %0d times by %0d jobs released",
+                 n, hold_rule_trial[n], hold_rule_job[n],
+                 carry_write_count.exists(hold_rule_trial[n]) ? carry_write_count[hold_rule_trial[n]] : 0,
+                 model.released.size());
+        if (hold_rules[n].hits != 1) fail($sformatf("carry write error %0d hit %0d times", n, hold_rules[n].hits));
+        else if (writer == null || !writer.evaluated)
+          fail($sformatf("carry write error %0d: job %0d was not searched", n, hold_rule_job[n]));
+        else if (carry_write_count[hold_rule_trial[n]] != model.released.size())
+          fail($sformatf("record of trial %0d written %0d times by %0d jobs, so its failed write has no sure job",
+                         hold_rule_trial[n], carry_write_count[hold_rule_trial[n]], model.released.size()));
+      end
+      foreach (model.released[i])
+        if (!model.released[i].any_live || !sb.own_summary.exists(model.released[i].name()))
+          fail($sformatf("%s skipped or shed, so a failed carry write cannot be given its job",
+                         model.released[i].name()));
+      if (stream_bad > 0)
+        fail($sformatf("%0d carry reads while a last-tile carry write of the job before awaited its B", stream_bad));
+      if (waited == 0) fail("no job read a tile while the last carry writes of the job before were held");
+    endfunction
+
+    function string join_ints(int values[$]);
+      string text = "";
+      foreach (values[i]) text = {text, $sformatf(" %0d", values[i])};
+      return text;
     endfunction

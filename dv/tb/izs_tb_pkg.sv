@@ -827,6 +827,7 @@ package izs_tb_pkg;
         "desc_loss", "stop_frame", "stop_shed", "stop_held", "kill_half": configure_control();
         "stop_open", "drop_stray": configure_control();
         "bresp_hold", "carry_err_late": configure_control();
+        "carry_hold": configure_control();
         default: if (!cover_configure()) fail($sformatf("unknown test %s", test));
       endcase
       mem.latency = 300 + $urandom_range(0, 200);

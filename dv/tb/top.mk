@@ -52,3 +52,7 @@ $(eval $(call sim_test,top_drop_stray,$(TB_F),tb_top,+TEST=drop_stray $(TOP_STAR
 TESTS += top_bresp_hold top_carry_err_late
 $(eval $(call sim_test,top_bresp_hold,$(TB_F),tb_top,+TEST=bresp_hold $(TOP_START)))
 $(eval $(call sim_test,top_carry_err_late,$(TB_F),tb_top,+TEST=carry_err_late $(TOP_START)))
+
+# Carry write responses held across job changes, with carry write errors
+TESTS += top_carry_hold
+$(eval $(call sim_test,top_carry_hold,$(TB_F),tb_top,+TEST=carry_hold $(TOP_START)))

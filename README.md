@@ -122,8 +122,9 @@ two data corruption faults are known (the first two lines), and `make pnr` does 
 - The fetcher has no input from the write side. A carry record is read only after its write's
   response because about one job of tiles separates the two accesses, not because anything
   interlocks them, so a long stall of the write response channel could let a job read a
-  carry record before its write has landed. No test holds write responses that long while the
-  next job of that stream runs.
+  carry record before its write has landed. `top_carry_hold` holds the response of each job's
+  last carry write until the next job has read a tile, and the next job issues its carry reads
+  during the hold, so the test fails and stays in the suite (`dv/known_issues.txt`).
 - Pulse recovery is 84.9% against 95% (`make accuracy`, 252 pulses, 32 of them scored on the
   RTL). All 28 width-1 pulses and 10 of 28 width-2 pulses are missed, 37 of the
   38 misses with no candidate at all. The tree keeps 0.693 of a width-1 pulse's brute-force
