@@ -851,6 +851,7 @@
     // waits behind it, until 5,000 to 30,000 cycles after the next job has read a tile, so that
     // job's carry reads must wait. An earlier write of the last tile is not held, because the
     // back end would then stall on its remaining carry writes and the next job could not start.
+    // A job whose last carry write is answered before the next job reads a tile gets no hold.
     // Further holds of 20,000 to 40,000 cycles come at random times inside jobs. The writer
     // stalls behind a held response, so ingest drops spectra, which the model is told on arrival.
     //
@@ -971,9 +972,10 @@
           if (r < 0 || r != final_record || held != null || (mem.b_busy && i == 0) ||
               mem.b_q[i].ready_at > longint'(1) << 60 || carry_write_count[r] - 1 <= held_job)
             continue;
+          // The hold waits for the next job's first tile read. That job's release may need a
+          // block response queued behind this one.
+          if (first_tile_reads == 0 || model.find_job(0, 0, carry_write_count[r]) == null) continue;
           held_job = carry_write_count[r] - 1;
-          // a job without a released successor has nothing to hold up
-          if (model.find_job(0, 0, held_job + 1) == null) continue;
           held = mem.b_q[i];
           trial = r & 1023;
         end
