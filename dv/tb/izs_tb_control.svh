@@ -123,7 +123,7 @@
         "carry_hold": begin
           beams = 1;
           pass_en = 4'b0001;
-          frames = 6 * Block + 200;
+          frames = 7 * Block + 100;
           frame_cycles = 300;
         end
         default: ;
@@ -852,6 +852,8 @@
     // job's carry reads must wait. An earlier write of the last tile is not held, because the
     // back end would then stall on its remaining carry writes and the next job could not start.
     // A job whose last carry write is answered before the next job reads a tile gets no hold.
+    // No hold starts in the last 400 frames of input, so that ingest has no dropped spectra
+    // waiting at STOP, which loses their count (design review R27).
     // Further holds of 20,000 to 40,000 cycles come at random times inside jobs. The writer
     // stalls behind a held response, so ingest drops spectra, which the model is told on arrival.
     //
@@ -870,6 +872,7 @@
     localparam int HoldMax = 120_000;
     localparam int CarryHoldErrors = 3;
     localparam int ChainRelease = 20;  // frames after the next job's release
+    localparam int HoldQuietFrames = 400;
 
     int hold_lengths[$];  // memory cycles of each hold of a last-tile carry write
     int hold_next_reads[$];  // tile reads of the next job when it ended
@@ -877,6 +880,7 @@
     int random_holds = 0;
     int hold_lost = 0;
     int chain_holds = 0;
+    bit holds_open = 1;
     int stream_bad = 0;  // carry reads of a later job while a last-tile write awaited its B
     int last_pending[int];  // last-tile carry writes awaiting B, by stream
     int carry_write_count[int];  // carry writes accepted, by record
@@ -974,13 +978,12 @@
             continue;
           // The hold waits for the next job's first tile read. That job's release may need a
           // block response queued behind this one.
-          if (first_tile_reads == 0 || model.find_job(0, 0, carry_write_count[r]) == null) continue;
+          if (!holds_open || first_tile_reads == 0 || model.find_job(0, 0, carry_write_count[r]) == null) continue;
           held_job = carry_write_count[r] - 1;
           held = mem.b_q[i];
           trial = r & 1023;
         end
-        // random holds end before the input does
-        if (held == null && mem.cycle >= next_random && model.frame < frames - 200 && mem.b_q.size() > 0 &&
+        if (held == null && mem.cycle >= next_random && holds_open && mem.b_q.size() > 0 &&
             !(mem.b_busy && mem.b_q.size() == 1))
           held = mem.b_q[$];
         if (held == null) continue;
@@ -1076,6 +1079,7 @@
       for (int f = 0; f < frames; f++) begin
         longint t = model.frame + 1;
         while (cycle < start + longint'(f) * frame_cycles) @(posedge sif.clk);
+        if (f == frames - HoldQuietFrames) holds_open = 0;
         for (int b = 0; b < beams; b++) begin
           byte unsigned data[Channels];
           int drops_at_start = drop_arrivals;
