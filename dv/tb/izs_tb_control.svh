@@ -881,6 +881,7 @@
     int hold_lost = 0;
     int chain_holds = 0;
     bit holds_open = 1;
+    bit input_sent = 0;
     int stream_bad = 0;  // carry reads of a later job while a last-tile write awaited its B
     int last_pending[int];  // last-tile carry writes awaiting B, by stream
     int carry_write_count[int];  // carry writes accepted, by record
@@ -956,7 +957,8 @@
         end
         held.ready_at = longint'(1) << 61;
         $display("[%0d] holding job %0d's read at %h until frame %0d", cycle, m, addr, (m + 2) * Block + ChainRelease);
-        wait (model.frame >= (m + 2) * Block + ChainRelease);
+        // STOP clears the model's frame count
+        while (model.frame < (m + 2) * Block + ChainRelease && !input_sent) @(posedge sif.clk);
         held.ready_at = mem.cycle + 200;
         chain_holds++;
       end
@@ -1093,6 +1095,7 @@
           model.spectrum(b, SpecBeats, data, lost != 0);
         end
       end
+      input_sent = 1;
     endtask
 
     function void carry_hold_checks();
