@@ -828,6 +828,7 @@ package izs_tb_pkg;
         "stop_open", "drop_stray": configure_control();
         "bresp_hold", "carry_err_late": configure_control();
         "drop_stop", "drop_beams", "reopen", "commit_frame0": configure_control();
+        "carry_hold": configure_control();
         default: if (!cover_configure()) fail($sformatf("unknown test %s", test));
       endcase
       mem.latency = 300 + $urandom_range(0, 200);

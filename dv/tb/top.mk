@@ -59,3 +59,6 @@ $(eval $(call sim_test,top_drop_stop,$(TB_F),tb_top,+TEST=drop_stop $(TOP_START)
 $(eval $(call sim_test,top_drop_beams,$(TB_F),tb_top,+TEST=drop_beams $(TOP_START)))
 $(eval $(call sim_test,top_reopen,$(TB_F),tb_top,+TEST=reopen $(TOP_START)))
 $(eval $(call sim_test,top_commit_frame0,$(TB_F),tb_top,+TEST=commit_frame0 $(TOP_START)))
+# Carry write responses held across job changes, with carry write errors
+TESTS += top_carry_hold
+$(eval $(call sim_test,top_carry_hold,$(TB_F),tb_top,+TEST=carry_hold $(TOP_START)))

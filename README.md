@@ -117,18 +117,6 @@ Each line is a missed target, a failing test kept in the suite, a departure from
 specification or the requirements, or a feature not yet built. This tree is not a release:
 `make pnr` does not pass.
 
-- `top_carry_err_late` fails its own stimulus check, not the job it checks (design review
-  R24). The test holds the response of job 3's failing carry write until 400 cycles after job
-  4's first read, for at most 2,000 cycles. Job 4's carry reads now wait for that response, and
-  its first read of its own buffer comes about 2,800 cycles after the failed write, so the hold
-  runs out first and the test reports that the error came before job 4 issued a read. Job 4 is
-  reported cold, as the model predicts. With the hold raised to 6,000 cycles in a copy of the
-  testbench that is not committed, the test passed. It stays in `dv/known_issues.txt` until the
-  hold is raised.
-- The carry record check in `dv/checkers/izs_carry_chk.sv` (no carry record is read while its
-  write has no response) is bound to izs_top, but the top-level testbench's file list does not
-  name it yet, so the top-level tests do not run it. It ran only in the copy of
-  `top_carry_err_late` named above, where it reported nothing.
 - Pulse recovery is 84.9% against 95% (`make accuracy`, 252 pulses, 32 of them scored on the
   RTL). All 28 width-1 pulses and 10 of 28 width-2 pulses are missed, 37 of the
   38 misses with no candidate at all. The tree keeps 0.693 of a width-1 pulse's brute-force
