@@ -206,13 +206,13 @@ pnr: pd-check-tools
 # synthesis of the whole top with the units kept took over 4 GB and was stopped for memory on
 # the shared machine, where a unit alone takes far less. The shim of a unit has the RTL's name
 # and parameter, so the watches bound to izs_regs and izs_ingest bind to its ports. The
-# invariant checker binds to nets inside the units and is left out.
+# invariant checker and the unit checkers bind to nets inside the units and are left out.
 PD_BEAMS_top_test ?= 8
 PD_TOP_UNITS ?= regs ingest scrunch tree1 wdma sched rdma tree2 detrend boxcar cand
 PD_TOP_TEST_NAME ?= top_pass0
 PD_TOP_TEST_PLUSARGS ?= +TEST=pass0 +BEAMS=1
 PD_TOP_DIR = $(PD_BUILD)/sim/top_test
-PD_TOP_TB_FILES = $(filter-out dv/tb/izs_invariants.sv,$(filter dv/%,$(shell cat $(TB_F))))
+PD_TOP_TB_FILES = $(filter-out dv/tb/izs_invariants.sv dv/checkers/%,$(filter dv/%,$(shell cat $(TB_F))))
 
 pd-top-test-synth: $(addprefix pd-synth-top_test_,$(PD_TOP_UNITS))
 
