@@ -42,9 +42,9 @@ export TNS_END_PERCENT = 100
 # Slew is repaired with a 10% margin, because a buffer that the last repair put in izs_scrunch
 # ended 5 ps over the limit once the routed wires were extracted.
 export SLEW_MARGIN = 10
-# izs_tree1 and izs_tree2 ended one or two pins 1 to 18 ps over the slew limit at WC with the
-# 10% margin, so they take 20%.
-ifneq ($(filter $(DESIGN_NAME),izs_tree1 izs_tree2),)
+# izs_tree2 ended two pins up to 18 ps over the slew limit at WC with the 10% margin, and one pin
+# 12 ps over with 20%, so it keeps 20%. izs_tree1 did worse with 20% than with 10%.
+ifeq ($(DESIGN_NAME),izs_tree2)
 export SLEW_MARGIN = 20
 endif
 # Hold is repaired to 10 ps over zero, because repair at a zero margin left ends a fraction of a
