@@ -341,15 +341,19 @@ module izs_wdma_burst #(
 
   assign job_end_ready = end_push;
 
+  // The job end takes the last branch, so the carry input keeps a single select level on its way
+  // to the queue. A marker that could load holds the queue's room, so it excludes a job end.
+  wire mark_sel = at_bound && !cmd_active_reg && cmd_valid && cmd_marker;
+
   always @* begin
-    if (end_push) begin
-      bt_word = {3'b110, {(BEAM_W - TAG_W) {1'b0}}, job_end_tag, 4'd0};
-    end else if (carry_go) begin
+    if (carry_go) begin
       bt_word = {3'b010, carry_rel_page[13:8], carry_rel_page[7:6], 2'b00};
     end else if (block_go) begin
       bt_word = {2'b00, burst_last_buf, fl_beam_reg, fl_pass_reg, seg_slot};
-    end else begin
+    end else if (mark_sel) begin
       bt_word = {3'b101, cmd_beam, cmd_pass, cmd_slot};
+    end else begin
+      bt_word = {3'b110, {(BEAM_W - TAG_W) {1'b0}}, job_end_tag, 4'd0};
     end
   end
 
@@ -359,7 +363,7 @@ module izs_wdma_burst #(
   ) u_bt_q (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(carry_go || block_go || cmd_mark_push || end_push),
+      .s_valid(carry_go || block_go || cmd_mark_push || (job_end_valid && b_room && rst_n)),
       .s_ready(b_room),
       .s_data(bt_word),
       .m_valid(bt_valid),
