@@ -736,31 +736,49 @@ The input FIFO holds ``MAX_BEAMS`` whole spectra, and ingest keeps the
 order of up to 2 x ``MAX_BEAMS`` spectra, stored or not, that wait to be
 processed. A spectrum whose first beat finds no free slot in the FIFO, or
 no room in that order, is dropped. Its beats up to TLAST are discarded.
-Whatever the reason, a dropped spectrum keeps its place in the frame
-sequence with a dead-filled slot, exactly like a missing beam, and is
-counted in ``CNT_DROPPED`` only, so every beam keeps its time base. Its beam
-is checked when it is processed, like any other, and a dropped spectrum
-whose beam proves bad is counted in ``CNT_BAD_BEAM`` instead and takes no
-slot. A spectrum with a beam number at or above ``MAX_BEAMS`` that finds no
-room in the order is counted in ``CNT_BAD_BEAM`` when it arrives.
+
+A dropped spectrum is counted in ``CNT_DROPPED`` as its first beat
+arrives, and nowhere else, whatever its beam and whatever later becomes
+of its slot. A dropped spectrum still waiting when STOP is written is
+therefore counted too. Its slot keeps its place in the frame sequence
+and is processed like a missing beam, but without a count. It is
+dead-filled if its beam is below the ``BEAMS`` active then, so every beam
+keeps its time base, and otherwise it takes no slot and raises nothing.
+A dropped spectrum of a beam at or above ``BEAMS`` is thus counted in
+``CNT_DROPPED``, not in ``CNT_BAD_BEAM``. A spectrum with a beam number
+at or above ``MAX_BEAMS`` is never dropped but always bad, and one that
+finds no room in the order is counted in ``CNT_BAD_BEAM`` as it arrives.
 
 While the order is full, dropped spectra are kept as one run of slots. A
-run begins at the beam of the first spectrum that finds no room, and every
-spectrum that arrives until the run itself enters the order is dropped
-into it. The run walks up one beam at a time and begins a new frame at
-beam 0 after its top beam. The top beam is ``MAX_BEAMS`` - 1 until the
-run first begins a frame, and from then on it is the beam the run held
-just before. A dropped spectrum of beam x extends the run up to x,
-directly if x lies above the run's last beam and not above its top beam,
-and otherwise through the top beam and a new frame. Every slot the run
-passes is processed as a dropped spectrum of that beam. A stream in beam order thus keeps exact counts, and
-a beam skipped inside a run is counted in ``CNT_DROPPED`` (or
-``CNT_BAD_BEAM``) rather than ``CNT_MISSING``. A run holds at most 65,536
-slots. A dropped spectrum that the run cannot take, because its beam lies
-above the top beam or its slots would take the run past 65,536, is counted
-in ``CNT_DROPPED`` but has no place in the frame sequence, so a frame it
-would have begun merges with the one before (see Frames). The run keeps its
-last beam, and a later spectrum whose slots still fit joins it.
+run begins at the first dropped spectrum that finds no room and whose
+beam is below the active ``BEAMS``, and every spectrum that arrives until
+the run itself enters the order is dropped. The run's top beam is the
+active ``BEAMS`` - 1 when it begins. The run walks up one beam at a time
+and begins a new frame at beam 0 after its top beam. A dropped spectrum
+of beam x extends the run up to x, directly if x lies above the run's
+last beam, and otherwise through the top beam and a new frame. A beam
+that the run walks past without a spectrum of its own is counted in
+``CNT_MISSING`` when the spectrum that extends the run arrives. When the
+run is processed, every slot is handled as a dropped spectrum of its
+beam, so nothing of the run is counted twice. For a stream in beam order,
+``CNT_MISSING`` is thus the same with or without a run.
+
+A run holds at most 65,536 slots. A dropped spectrum gets no place in
+the run when its beam is at or above the active ``BEAMS`` or above the
+top beam, or when its slots would take the run past 65,536. It is
+counted in ``CNT_DROPPED`` like any dropped spectrum and moves nothing,
+and the run keeps its last beam, so a later spectrum whose slots still
+fit joins it. A spectrum of a beam at or above ``BEAMS`` thus takes no
+part in framing, inside a run or not. It is counted in ``CNT_BAD_BEAM``
+when processed if it was stored, and in ``CNT_DROPPED`` as it arrives if
+it was dropped, into the run or for want of a FIFO slot. A spectrum of a
+good beam refused by the limit has no place in the frame sequence, so a
+frame it would have begun merges with the one before (see Frames).
+
+A run is counted with the ``BEAMS`` active as its spectra arrive. If an
+activation lowers ``BEAMS`` before the run is processed, its slots at or
+above the new count take no slot and count nothing more, though a walked
+beam among them has already been counted in ``CNT_MISSING``.
 
 The length checks apply to every spectrum received while RUNNING, so a
 short or long spectrum is counted in ``CNT_SHORT`` or ``CNT_LONG`` even
@@ -779,7 +797,8 @@ increasing beam order. Ingest tracks frames in its processing order:
 * a good spectrum whose beam is not greater than the previous good
   spectrum's beam begins the next frame,
 * every beam below ``BEAMS`` that has no spectrum in a frame gets a dead
-  spectrum in that slot, counted in ``CNT_MISSING``.
+  spectrum in that slot, counted in ``CNT_MISSING`` (inside a run of
+  dropped slots, as the run grows).
 
 Beams missing at the end of a frame are filled, up to the ``BEAMS`` of
 that frame, when the next frame begins or at STOP. A dead spectrum has every channel value zero and is
