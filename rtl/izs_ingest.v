@@ -82,11 +82,10 @@ module izs_ingest #(
   localparam DESC_W = 2 + `IZS_BEAM_W + SLOT_W + 6 + RUN_HIGH_W;
   localparam STEP_W = SLOT_W + 1;
   localparam OWED_W = 8;
+  localparam WALK_W = RUN_W + 1;  // walked beams owed to CNT_MISSING
   localparam [5:0] LAST_BEAT = `IZS_SPEC_BEATS - 1;
   localparam [SLOT_CNT_W-1:0] SLOTS = MAX_BEAMS;
   localparam [7:0] BEAM_LIMIT = MAX_BEAMS;
-  localparam integer TOP_BEAM_INDEX = MAX_BEAMS - 1;
-  localparam [`IZS_BEAM_W-1:0] TOP_BEAM = TOP_BEAM_INDEX[`IZS_BEAM_W-1:0];
 
   // DESCRIPTOR KINDS
   localparam [1:0] KIND_DATA = 2'd0;
@@ -116,14 +115,13 @@ module izs_ingest #(
   reg  [ SLOT_CNT_W-1:0] used_reg;
   reg                    short_reg;
   reg                    long_reg;
-  reg  [     OWED_W-1:0] owed_drop_reg;
   reg  [     OWED_W-1:0] owed_bad_reg;
-  reg                    dropped_reg;
+  reg  [     WALK_W-1:0] owed_missing_reg;
   reg                    bad_reg;
+  reg                    missing_reg;
 
   // RUN OF DROPPED SPECTRA
   reg                    run_valid_reg;
-  reg                    run_wrapped_reg;
   reg  [`IZS_BEAM_W-1:0] run_first_reg;
   reg  [`IZS_BEAM_W-1:0] run_last_reg;
   reg  [`IZS_BEAM_W-1:0] run_top_reg;
@@ -134,7 +132,7 @@ module izs_ingest #(
   wire                   desc_m_ready;
   wire [     DESC_W-1:0] desc_m_data;
   wire                   slot_free;
-  wire                   frame_dropped;
+  wire                   frame_missing;
   wire                   frame_bad;
   wire                   frame_idle;
   wire                   spec_empty;
@@ -246,17 +244,19 @@ module izs_ingest #(
   end
 
   // RUN OF DROPPED SPECTRA
-  // A spectrum that finds the queue full, or a run still waiting for room, joins the run. The
-  // run walks the slots up to its beam, so the frame side sees every slot in order.
+  // A spectrum that finds the order full, or a run still waiting for room, is dropped. One of a
+  // beam below BEAMS joins the run, which walks the slots up to its beam, so the frame side sees
+  // every slot in order.
   wire lost_now = first && first_live && first_lost;
   wire lost_bad = lost_now && first_bad;
-  wire run_take = lost_now && !first_bad;
   wire [`IZS_BEAM_W-1:0] lost_beam = in_user_reg[`IZS_BEAM_W-1:0];
+  wire lost_in_beams = {1'b0, lost_beam} < cfg_beams;
+  wire run_take = lost_now && !first_bad && lost_in_beams;
   wire run_up = lost_beam > run_last_reg;
-  wire run_beyond = run_up && lost_beam > run_top_reg;
-  wire [`IZS_BEAM_W-1:0] run_new_top = run_wrapped_reg ? run_top_reg : run_last_reg;
+  wire run_beyond = lost_beam > run_top_reg;
+  wire [`IZS_BEAM_W-1:0] beams_top = cfg_beams[`IZS_BEAM_W-1:0] - 1'b1;
   wire [STEP_W-1:0] up_step = {1'b0, lost_beam - run_last_reg};
-  wire [STEP_W-1:0] wrap_step = {1'b0, run_new_top - run_last_reg} + {1'b0, lost_beam} + 1'b1;
+  wire [STEP_W-1:0] wrap_step = {1'b0, run_top_reg - run_last_reg} + {1'b0, lost_beam} + 1'b1;
   wire [STEP_W-1:0] run_step = run_up ? up_step : wrap_step;
   wire [RUN_W:0] run_sum = {1'b0, run_count_reg} + {{(RUN_W - STEP_W + 1) {1'b0}}, run_step};
   wire run_fits = !run_beyond && !run_sum[RUN_W];
@@ -264,25 +264,18 @@ module izs_ingest #(
   wire run_flush = run_valid_reg && desc_s_ready;
   wire run_begin = run_take && (!run_valid_reg || run_flush);
   wire run_join = run_take && run_valid_reg && !run_flush && run_fits;
-  wire run_miss = run_take && run_valid_reg && !run_flush && !run_fits;
 
-  // Runs still waiting at STOP are discarded like the queued spectra.
+  // Runs still waiting at STOP are discarded like the queued spectra. Their drops and walked
+  // beams were counted as they arrived.
   always @(posedge clk) begin
     if (!rst_n) begin
-      run_valid_reg   <= 1'b0;
-      run_wrapped_reg <= 1'b0;
+      run_valid_reg <= 1'b0;
     end else if (cfg_stop_req) begin
       run_valid_reg <= 1'b0;
     end else if (run_begin) begin
-      run_valid_reg   <= 1'b1;
-      run_wrapped_reg <= 1'b0;
-    end else begin
-      if (run_flush) begin
-        run_valid_reg <= 1'b0;
-      end
-      if (run_join && !run_up) begin
-        run_wrapped_reg <= 1'b1;
-      end
+      run_valid_reg <= 1'b1;
+    end else if (run_flush) begin
+      run_valid_reg <= 1'b0;
     end
   end
 
@@ -290,52 +283,18 @@ module izs_ingest #(
     if (run_begin) begin
       run_first_reg <= lost_beam;
       run_last_reg  <= lost_beam;
-      run_top_reg   <= TOP_BEAM;
+      run_top_reg   <= beams_top;
       run_count_reg <= {RUN_W{1'b0}};
     end else if (run_join) begin
       run_last_reg  <= lost_beam;
       run_count_reg <= run_sum[RUN_W-1:0];
-      if (!run_up) begin
-        run_top_reg <= run_new_top;
-      end
-    end
-  end
-
-  // LATE COUNTS
-  // A bad spectrum that finds no room, and a dropped one the run cannot take, are counted
-  // once the frame side leaves the event free.
-  wire owed_drop_out = owed_drop_reg != {OWED_W{1'b0}} && !frame_dropped;
-  wire owed_bad_out = owed_bad_reg != {OWED_W{1'b0}} && !frame_bad;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      owed_drop_reg <= {OWED_W{1'b0}};
-      owed_bad_reg <= {OWED_W{1'b0}};
-      dropped_reg <= 1'b0;
-      bad_reg <= 1'b0;
-    end else begin
-      dropped_reg <= frame_dropped || owed_drop_out;
-      bad_reg <= frame_bad || owed_bad_out;
-      if (run_miss && !owed_drop_out && owed_drop_reg != {OWED_W{1'b1}}) begin
-        owed_drop_reg <= owed_drop_reg + 1'b1;
-      end else if (!run_miss && owed_drop_out) begin
-        owed_drop_reg <= owed_drop_reg - 1'b1;
-      end
-      if (lost_bad && !owed_bad_out && owed_bad_reg != {OWED_W{1'b1}}) begin
-        owed_bad_reg <= owed_bad_reg + 1'b1;
-      end else if (!lost_bad && owed_bad_out) begin
-        owed_bad_reg <= owed_bad_reg - 1'b1;
-      end
     end
   end
 
   // DROP AT ARRIVAL
-  // Pulses once for each spectrum whose first beat finds no slot or no room in the order. A
-  // run is counted only when it is replayed, so this pulse is what ties a drop to its spectrum
-  // for the testbench. Nothing in the block reads it.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Pulses once for each spectrum whose first beat finds no slot or no room in the order, and
+  // is the only source of CNT_DROPPED. The testbench also reads it to tie a drop to its spectrum.
   reg arrival_drop_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -345,8 +304,37 @@ module izs_ingest #(
     end
   end
 
-  assign ev_dropped  = dropped_reg;
+  // LATE COUNTS
+  // A bad spectrum that finds no room, and the beams a run walks past, are counted once the
+  // frame side leaves the event free. Walked beams are owed as a count, since one arrival can
+  // walk past up to MAX_BEAMS - 1 of them.
+  wire owed_bad_out = owed_bad_reg != {OWED_W{1'b0}} && !frame_bad;
+  wire owed_missing_out = owed_missing_reg != {WALK_W{1'b0}} && !frame_missing;
+  wire [STEP_W-1:0] walked = run_join ? run_step - 1'b1 : {STEP_W{1'b0}};
+  wire [WALK_W:0] owed_missing_sum = {1'b0, owed_missing_reg} +
+      {{(WALK_W - STEP_W + 1) {1'b0}}, walked} - {{WALK_W{1'b0}}, owed_missing_out};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_bad_reg <= {OWED_W{1'b0}};
+      owed_missing_reg <= {WALK_W{1'b0}};
+      bad_reg <= 1'b0;
+      missing_reg <= 1'b0;
+    end else begin
+      bad_reg <= frame_bad || owed_bad_out;
+      missing_reg <= frame_missing || owed_missing_out;
+      if (lost_bad && !owed_bad_out && owed_bad_reg != {OWED_W{1'b1}}) begin
+        owed_bad_reg <= owed_bad_reg + 1'b1;
+      end else if (!lost_bad && owed_bad_out) begin
+        owed_bad_reg <= owed_bad_reg - 1'b1;
+      end
+      owed_missing_reg <= owed_missing_sum[WALK_W] ? {WALK_W{1'b1}} : owed_missing_sum[WALK_W-1:0];
+    end
+  end
+
+  assign ev_dropped  = arrival_drop_reg;
   assign ev_bad_beam = bad_reg;
+  assign ev_missing  = missing_reg;
   assign ev_short    = short_reg;
   assign ev_long     = long_reg;
 
@@ -503,9 +491,8 @@ module izs_ingest #(
       .job_dec_sum(job_dec_sum),
       .spec_idle(spec_idle),
       .frame_idle(frame_idle),
-      .ev_missing(ev_missing),
+      .ev_missing(frame_missing),
       .ev_bad_beam(frame_bad),
-      .ev_dropped(frame_dropped),
       .frame_count(ing_frame)
   );
 
@@ -638,7 +625,7 @@ module izs_ingest #(
   wire input_quiet = !(in_valid_reg && run_reg) && !(busy_reg && live_reg) &&
       used_reg == {SLOT_CNT_W{1'b0}};
   wire queue_quiet = !run_valid_reg && !desc_m_valid && !head_valid_reg &&
-      owed_drop_reg == {OWED_W{1'b0}} && owed_bad_reg == {OWED_W{1'b0}};
+      owed_bad_reg == {OWED_W{1'b0}} && owed_missing_reg == {WALK_W{1'b0}};
   reg idle_reg;
 
   always @(posedge clk) begin

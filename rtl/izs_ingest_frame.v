@@ -57,7 +57,6 @@ module izs_ingest_frame #(
     // EVENTS
     output wire                     ev_missing,
     output wire                     ev_bad_beam,
-    output wire                     ev_dropped,
     output wire [`IZS_SAMPLE_W-1:0] frame_count
 );
 
@@ -99,7 +98,6 @@ module izs_ingest_frame #(
   reg boundary_reg;
   reg missing_reg;
   reg bad_reg;
-  reg dropped_reg;
 
   // JOB REGISTER
   reg job_valid_reg;
@@ -180,9 +178,10 @@ module izs_ingest_frame #(
         end
       end else if (desc_valid) begin
         if (!active_reg || desc_bad) begin
+          // A dropped slot was counted when its spectrum arrived, so a bad one counts nothing.
           pop = 1'b1;
           skip = !active_reg;
-          count_bad = active_reg;
+          count_bad = active_reg && desc_kind != KIND_DROP;
           emit = desc_kind == KIND_DATA;
           emit_kind = JOB_DISCARD;
         end else if (new_frame && tail_left) begin
@@ -386,11 +385,9 @@ module izs_ingest_frame #(
     if (!rst_n) begin
       missing_reg <= 1'b0;
       bad_reg <= 1'b0;
-      dropped_reg <= 1'b0;
     end else begin
       missing_reg <= fill;
       bad_reg <= count_bad;
-      dropped_reg <= take && desc_kind == KIND_DROP;
     end
   end
 
@@ -412,7 +409,6 @@ module izs_ingest_frame #(
   assign job_dec_sum = job_dec_sum_reg;
   assign ev_missing = missing_reg;
   assign ev_bad_beam = bad_reg;
-  assign ev_dropped = dropped_reg;
   assign frame_count = count_reg;
 
   // A STOP request counts as work in its own cycle, so the registered idle status stays low

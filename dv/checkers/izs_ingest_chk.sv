@@ -33,6 +33,13 @@ module izs_ingest_chk #(
     input logic        head_run,
     input logic [ 5:0] head_beam_reg,
     input logic [ 5:0] head_top,
+    input logic        first_arrival,     // first beat of a spectrum while RUNNING
+    input logic        arrival_drop_reg,
+    input logic        ev_dropped,
+    input logic [16:0] owed_missing_reg,
+    input logic        run_valid_reg,
+    input logic [ 5:0] run_last_reg,
+    input logic [ 5:0] run_top_reg,
     input logic        ing_idle
 );
 
@@ -121,6 +128,19 @@ module izs_ingest_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) head_valid_reg && head_run |->
       head_beam_reg <= head_top);
 
+  // DROP COUNT
+  // The drop pulse at arrival is the only CNT_DROPPED event, so every dropped spectrum is counted
+  // once, whatever becomes of its slot.
+  a_drop_event_at_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_dropped == arrival_drop_reg);
+  a_drop_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) arrival_drop_reg |-> $past(first_arrival));
+  a_run_last_within_top :
+  assert property (@(posedge clk) disable iff (!rst_n) run_valid_reg |-> run_last_reg <= run_top_reg);
+  // a saturated count of walked beams would lose CNT_MISSING events
+  a_walked_count_room :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_missing_reg != '1);
+
   // IDLE STATUS
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) ing_idle |-> !ing_valid);
@@ -160,5 +180,12 @@ bind izs_ingest izs_ingest_chk #(
     .head_run(head_run),
     .head_beam_reg(head_beam_reg),
     .head_top(head_top),
+    .first_arrival(first && first_live),
+    .arrival_drop_reg(arrival_drop_reg),
+    .ev_dropped(ev_dropped),
+    .owed_missing_reg(owed_missing_reg),
+    .run_valid_reg(run_valid_reg),
+    .run_last_reg(run_last_reg),
+    .run_top_reg(run_top_reg),
     .ing_idle(ing_idle)
 );

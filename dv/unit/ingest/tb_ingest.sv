@@ -207,6 +207,7 @@ module tb_ingest;
     int beats;  // beats sent
     bit tlast;  // TLAST on the last beat sent
     bit dropped;
+    bit walked;  // a slot a run walks past, with no spectrum of its own
     byte unsigned data[CH];
   endclass
 
@@ -417,8 +418,12 @@ module tb_ingest;
     if (s.beats < 48) n_short++;
     if (is_long) n_long++;
     if (s.beats > 48) s.beats = 48;
+
+    // drops and walked slots counted as they arrive, bad beams as they are processed
+    if (s.walked) n_missing++;
+    else if (s.dropped) n_dropped++;
     if (s.user >= beams_act) begin
-      n_bad++;
+      if (!s.dropped) n_bad++;
       return;
     end
     if (!open_frame || s.user < next_beam) begin
@@ -428,13 +433,12 @@ module tb_ingest;
       next_beam = 0;
       if (frame % 1024 == 0 && model_pending) model_activate(1);
       if (s.user >= beams_act) begin
-        n_bad++;
+        if (!s.dropped) n_bad++;
         return;
       end
     end
     dead_fill(s.user);
     if (s.dropped) begin
-      n_dropped++;
       expect_spectrum(s.user, null);
     end else begin
       expect_spectrum(s.user, s);
@@ -443,27 +447,30 @@ module tb_ingest;
   endfunction
 
   // MODEL OF A RUN OF DROPPED SPECTRA
-  // Once the order is full, a spectrum of beam x extends the run to x, slot by slot, and every
-  // slot the run passes is processed as a dropped spectrum of that beam. With run_lazy set, the
-  // slots wait in run_backlog and are fed as the output drains, to keep the expected queue short.
+  // Once the order is full, a spectrum of beam x below BEAMS extends the run to x, slot by slot,
+  // up to the top beam BEAMS - 1 and on from beam 0. Every slot the run passes is processed as a
+  // dropped spectrum of that beam, and one with no spectrum of its own counts as missing. With
+  // run_lazy set, the slots wait in run_backlog and are fed as the output drains, to keep the
+  // expected queue short.
   localparam int RUN_LIMIT = 65536;
+  localparam int WALKED = 256;  // backlog flag of a walked slot
   int run_last;
   int run_top;
-  bit run_wrapped;
   int run_slots;
   int run_extra_slots;  // slots passed that no spectrum of the run filled
   int run_no_place;
   bit run_lazy = 0;
   int run_backlog[$];
 
-  function automatic void feed_dropped(int beam);
+  function automatic void feed_dropped(int beam, bit walked);
     Spectrum d;
     if (run_lazy) begin
-      run_backlog.push_back(beam);
+      run_backlog.push_back(walked ? beam + WALKED : beam);
       return;
     end
     d = new_spectrum(beam, 48, 1, 0);
     d.dropped = 1;
+    d.walked = walked;
     model_feed(d);
   endfunction
 
@@ -472,8 +479,11 @@ module tb_ingest;
     while (run_backlog.size() != 0) begin
       while (run_backlog.size() != 0 && exp_q.size() < ahead) begin
         Spectrum d;
+        int slot;
+        slot = run_backlog.pop_front();
         d = new();
-        d.user = run_backlog.pop_front();
+        d.user = slot % WALKED;
+        d.walked = slot >= WALKED;
         d.beats = 48;
         d.tlast = 1;
         d.dropped = 1;
@@ -485,37 +495,32 @@ module tb_ingest;
 
   function automatic void model_run_start(int beam);
     run_last = beam;
-    run_top = MAX_BEAMS - 1;
-    run_wrapped = 0;
+    run_top = beams_act - 1;
     run_slots = 1;
   endfunction
 
   function automatic void model_run_feed(Spectrum s);
-    int top;
     int step;
     if (s.user < MAX_BEAMS) arrival_drops++;
     if (s.user >= MAX_BEAMS) begin
       n_bad++;
       return;
     end
-    top  = run_wrapped ? run_top : run_last;
-    step = s.user > run_last ? s.user - run_last : top - run_last + s.user + 1;
-    if (s.user > run_top || run_slots + step > RUN_LIMIT) begin
+    step = s.user > run_last ? s.user - run_last : run_top - run_last + s.user + 1;
+    if (s.user >= beams_act || s.user > run_top || run_slots + step > RUN_LIMIT) begin
       n_dropped++;
       run_no_place++;
       return;
     end
     run_slots += step;
-    if (s.user > run_last) begin
-      run_extra_slots += s.user - run_last - 1;
-      for (int b = run_last + 1; b <= s.user; b++) feed_dropped(b);
+    run_extra_slots += step - 1;
+    if (s.user <= run_last) begin
+      for (int b = run_last + 1; b <= run_top; b++) feed_dropped(b, 1);
+      for (int b = 0; b < s.user; b++) feed_dropped(b, 1);
     end else begin
-      run_top = top;
-      run_wrapped = 1;
-      run_extra_slots += run_top - run_last + s.user;
-      for (int b = run_last + 1; b <= run_top; b++) feed_dropped(b);
-      for (int b = 0; b <= s.user; b++) feed_dropped(b);
+      for (int b = run_last + 1; b < s.user; b++) feed_dropped(b, 1);
     end
+    feed_dropped(s.user, 0);
     run_last = s.user;
   endfunction
 
@@ -685,6 +690,7 @@ module tb_ingest;
     s.beats = beats;
     s.tlast = tlast;
     s.dropped = 0;
+    s.walked = 0;
     for (int c = 0; c < CH; c++) begin
       int v;
       v = base + $urandom_range(120) - 60;
@@ -1028,8 +1034,6 @@ module tb_ingest;
     end
     if (sent - after_run <= 2 * MAX_BEAMS) fail($sformatf("run began after %0d spectra", sent - after_run));
     model_run_start((sent - 1) % BEAMS);
-    run_top = BEAMS - 1;
-    run_wrapped = 1;
     run_slots = after_run;
 
     // irregular arrivals into the run
@@ -1067,11 +1071,13 @@ module tb_ingest;
     check_frame_count(frame + 1);
     check_counters();
 
-    // STOP with the order full and a long run queued. Everything queued is discarded without
-    // count, and a run is dropped whole rather than slot by slot.
+    // STOP with the order full and a long run queued. Everything queued is discarded, and a run
+    // is dropped whole rather than slot by slot. The buffer holds the first MAX_BEAMS spectra,
+    // and every later one is counted as dropped when it arrives.
     run();
     hold_ready = 1;
     for (int i = 0; i < 3 * MAX_BEAMS + 400; i++) send_q.push_back(new_spectrum(i % BEAMS, 48, 1, 90));
+    n_dropped += 2 * MAX_BEAMS + 400;
     while (send_q.size() != 0 || sending) @(negedge clk);
     if (!dut.run_valid_reg) fail("no run before the STOP");
     loose = 1;
@@ -1197,6 +1203,183 @@ module tb_ingest;
     check_counters();
     for (int f = 0; f < 2; f++) begin
       send_frame(MAX_BEAMS, 0);
+      throttle(8);
+    end
+    stop();
+    check_frame_count(frame + 1);
+    check_counters();
+  endtask
+
+  // Buffer and order filled in beam order with the row stream held, until a run waits. The
+  // buffer takes the first MAX_BEAMS spectra, so every later one is dropped. At MAX_BEAMS +
+  // stray_at a spectrum of beam stray_beam is sent, which finds no slot but room in the order.
+  task automatic fill_until_run(int beams, int stray_at, int stray_beam);
+    int sent;
+    sent = 0;
+    while (!dut.run_valid_reg) begin
+      Spectrum s;
+      s = new_spectrum(sent % beams, 48, 1, $urandom_range(40, 200));
+      s.dropped = sent >= MAX_BEAMS;
+      send(s);
+      while (send_q.size() != 0 || sending) @(negedge clk);
+      @(negedge clk);
+      sent++;
+      if (sent == MAX_BEAMS + stray_at && stray_beam >= 0) begin
+        s = new_spectrum(stray_beam, 48, 1, 50);
+        s.dropped = 1;
+        send(s);
+        while (send_q.size() != 0 || sending) @(negedge clk);
+        @(negedge clk);
+      end
+      if (sent > 6 * MAX_BEAMS) $fatal(1, "no run after %0d spectra", sent);
+    end
+    model_run_start((sent - 1) % beams);
+  endtask
+
+  task automatic check_irq(bit drop, bit framing);
+    bit [31:0] value;
+    rd(`IZS_REG_IRQ_STATUS, value);
+    if (value[`IZS_IRQ_DROP] != drop || value[`IZS_IRQ_FRAMING] != framing)
+      fail($sformatf("IRQ_STATUS %h, expected DROP %b FRAMING %b", value, drop, framing));
+  endtask
+
+  // BEAMS 48 on 64. A run begins inside a frame and crosses the top beam three times, with
+  // spectra of beams 48 to 63 dropped into it and one dropped for want of a buffer slot before
+  // it. None of them moves the run, and no slot of beams 48 to 63 is walked, so no bad beam or
+  // missing beam is counted and FRAMING stays low.
+  task automatic scenario_run_beams();
+    localparam int BEAMS = 48;
+    int beam;
+    make_remap(1, 0, 2);
+    make_masks(BEAMS, 5, -1);
+    set_ctrl(0, 128, 0);
+    set_scalars(BEAMS, 4'b0001, 16'h0800);
+    commit();
+    run();
+    hold_ready = 1;
+    fill_until_run(BEAMS, 5, BEAMS + 7);
+    beam = run_last;
+    for (int i = 0; i < 3 * BEAMS + 10; i++) begin
+      Spectrum s;
+      beam = (beam + 1) % BEAMS;
+      if (i % 40 == 3) begin
+        s = new_spectrum($urandom_range(BEAMS, MAX_BEAMS - 1), 48, 1, 60);
+        send_q.push_back(s);
+        model_run_feed(s);
+      end
+      s = new_spectrum(beam, 48, 1, 100);
+      send_q.push_back(s);
+      model_run_feed(s);
+    end
+    while (send_q.size() != 0 || sending) @(negedge clk);
+    repeat (20) @(negedge clk);
+    if (!dut.run_valid_reg) fail("the run entered the order with the row stream held");
+    if (run_no_place != 4) fail($sformatf("%0d spectra without a place, expected 4", run_no_place));
+    check_arrival_drops();
+    $display("run of %0d slots, %0d spectra without a place, %0d dropped", run_slots, run_no_place,
+             n_dropped);
+
+    hold_ready = 0;
+    wait_outputs();
+    check_frame_count(frame + 1);
+    check_counters();
+    if (n_bad != 0 || n_missing != 0) fail("model counts a bad or missing beam");
+    check_irq(1, 0);
+    for (int f = 0; f < 2; f++) begin
+      send_frame(BEAMS, 0);
+      throttle(8);
+    end
+    stop();
+    check_frame_count(frame + 1);
+    check_counters();
+  endtask
+
+  // BEAMS 6. STOP is written while a run waits in the order with the row stream held. The run
+  // holds spectra in order, skipped beams, beams 6 to 63 and one above MAX_BEAMS. Every drop was
+  // counted as it arrived, and so was every walked beam, so the counts before the STOP are exact
+  // and CNT_DROPPED stays exact after it although the run is discarded.
+  task automatic scenario_drop_stop();
+    localparam int BEAMS = 6;
+    int walked_before;
+    bit [31:0] value;
+    make_remap(1, 0, 2);
+    make_masks(BEAMS, 5, -1);
+    set_ctrl(0, 128, 0);
+    set_scalars(BEAMS, 4'b0001, 16'h0800);
+    commit();
+    run();
+    hold_ready = 1;
+    fill_until_run(BEAMS, -1, -1);
+    wr(`IZS_REG_IRQ_STATUS, 32'h7F);
+
+    // The waiting run is never replayed, so its slots are only counted.
+    run_lazy = 1;
+    for (int i = 0; i < 40; i++) begin
+      Spectrum s;
+      int kind;
+      int beam;
+      kind = $urandom_range(99);
+      if (kind < 55) beam = (run_last + 1) % BEAMS;
+      else if (kind < 75) beam = (run_last + 2 + $urandom_range(2)) % BEAMS;
+      else if (kind < 85) beam = $urandom_range(BEAMS - 1);
+      else if (kind < 95) beam = $urandom_range(BEAMS, MAX_BEAMS - 1);
+      else beam = $urandom_range(MAX_BEAMS, 255);
+      s = new_spectrum(beam, 48, 1, 100);
+      send_q.push_back(s);
+      model_run_feed(s);
+    end
+    foreach (run_backlog[i]) begin
+      if (run_backlog[i] >= WALKED) n_missing++;
+      else n_dropped++;
+    end
+    run_backlog.delete();
+    run_lazy = 0;
+    while (send_q.size() != 0 || sending) @(negedge clk);
+    repeat (200) @(negedge clk);
+    if (!dut.run_valid_reg) fail("the run entered the order with the row stream held");
+    if (run_extra_slots == 0) fail("no walked beam in the run");
+    check_arrival_drops();
+    check_counters();
+    check_irq(1, run_extra_slots != 0 || n_bad != 0);
+    walked_before = n_missing;
+    $display("run of %0d slots, %0d walked, %0d without a place, %0d dropped, at the STOP",
+             run_slots, run_extra_slots, run_no_place, n_dropped);
+
+    // STOP with the run waiting. The fills of the open frame depend on how far processing has
+    // come, so the output is counted, not compared.
+    loose = 1;
+    loose_closes = 0;
+    wr(`IZS_REG_CMD, `IZS_CMD_STOP);
+    model_running = 0;
+    exp_q.delete();
+    if (dut.run_valid_reg) fail("the run outlived the STOP");
+    hold_ready = 0;
+    while (loose_closes < BEAMS) @(negedge clk);
+    repeat (200) @(negedge clk);
+    if (!ing_idle) fail("ingest not idle after the STOP");
+    loose = 0;
+    ev_stopped = 1'b1;
+    @(negedge clk);
+    ev_stopped = 1'b0;
+    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_DROPPED), value);
+    if (value != n_dropped) fail($sformatf("CNT_DROPPED %0d after the STOP, expected %0d", value, n_dropped));
+    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_BAD_BEAM), value);
+    if (value != n_bad) fail($sformatf("CNT_BAD_BEAM %0d after the STOP, expected %0d", value, n_bad));
+    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_MISSING), value);
+    if (value < walked_before || value > walked_before + BEAMS)
+      fail($sformatf("CNT_MISSING %0d after the STOP, expected %0d plus a tail fill", value,
+                     walked_before));
+
+    // a normal run after it
+    for (int c = 0; c < `IZS_COUNTERS; c++) wr(16'(`IZS_REG_CNT_BASE + 4 * c), 32'h0);
+    n_short = 0;
+    n_long = 0;
+    n_bad = 0;
+    n_missing = 0;
+    n_dropped = 0;
+    run();
+    for (int f = 0; f < 3; f++) begin
+      send_frame(BEAMS, 0);
       throttle(8);
     end
     stop();
@@ -1459,6 +1642,8 @@ module tb_ingest;
       "stop_midspectrum": scenario_stop_midspectrum();
       "queue_full": scenario_queue_full();
       "run_limit": scenario_run_limit();
+      "run_beams": scenario_run_beams();
+      "drop_stop": scenario_drop_stop();
       default: $fatal(1, "unknown MODE %s", mode);
     endcase
     if (spectra_out == 0) fail("no spectrum came out");
