@@ -456,6 +456,7 @@ module tb_ingest;
   localparam int WALKED = 256;  // backlog flag of a walked slot
   int run_last;
   int run_top;
+  int run_beams;  // BEAMS active in ingest as the run grows
   int run_slots;
   int run_extra_slots;  // slots passed that no spectrum of the run filled
   int run_no_place;
@@ -496,6 +497,7 @@ module tb_ingest;
   function automatic void model_run_start(int beam);
     run_last = beam;
     run_top = beams_act - 1;
+    run_beams = beams_act;
     run_slots = 1;
   endfunction
 
@@ -507,7 +509,7 @@ module tb_ingest;
       return;
     end
     step = s.user > run_last ? s.user - run_last : run_top - run_last + s.user + 1;
-    if (s.user >= beams_act || s.user > run_top || run_slots + step > RUN_LIMIT) begin
+    if (s.user >= run_beams || s.user > run_top || run_slots + step > RUN_LIMIT) begin
       n_dropped++;
       run_no_place++;
       return;
@@ -1387,6 +1389,65 @@ module tb_ingest;
     check_counters();
   endtask
 
+  // BEAMS 4 falls to 2 at frame 1,024 while a run waits. The row stream is held from frame
+  // 1,020, so ingest still works under BEAMS 4 when the run begins and takes beam 3 as its top,
+  // while the spectra are processed under BEAMS 2. Slots of beams 2 and 3, dropped or walked,
+  // then take no place and count nothing more.
+  task automatic scenario_run_boundary();
+    localparam int BEAMS = 4;
+    localparam int BEAMS_AFTER = 2;
+    int walked_high;
+    make_remap(1, 0, 2);
+    make_masks(BEAMS, 5, -1);
+    set_ctrl(0, 128, 0);
+    set_scalars(BEAMS, 4'b0001, 16'h0800);
+    commit();
+    run();
+    for (int f = 0; f < 1020; f++) begin
+      send_frame(BEAMS, 0);
+      throttle(20);
+    end
+    wait_outputs();
+    hold_ready = 1;
+    set_scalars(BEAMS_AFTER, 4'b0001, 16'h0800);
+    commit();
+    fill_until_run(BEAMS, -1, -1);
+    if (frame < 1024) fail($sformatf("the run began in frame %0d, before the boundary", frame));
+    run_top = BEAMS - 1;
+    run_beams = BEAMS;
+
+    // in order, with beams skipped above and below the new count
+    walked_high = 0;
+    for (int i = 0; i < 24; i++) begin
+      Spectrum s;
+      int beam;
+      beam = (run_last + (i % 6 == 2 ? 2 : 1)) % BEAMS;
+      if (i % 6 == 2 && (run_last + 1) % BEAMS >= BEAMS_AFTER) walked_high++;
+      s = new_spectrum(beam, 48, 1, 100);
+      send_q.push_back(s);
+      model_run_feed(s);
+    end
+    while (send_q.size() != 0 || sending) @(negedge clk);
+    repeat (20) @(negedge clk);
+    if (!dut.run_valid_reg) fail("the run entered the order with the row stream held");
+    if (walked_high == 0) fail("no walked beam at or above the new count");
+    check_arrival_drops();
+    $display("run of %0d slots, %0d walked (%0d at or above BEAMS %0d), frame %0d", run_slots,
+             run_extra_slots, walked_high, BEAMS_AFTER, frame);
+
+    hold_ready = 0;
+    wait_outputs();
+    check_frame_count(frame + 1);
+    check_counters();
+    for (int f = 0; f < 3; f++) begin
+      send_frame(BEAMS_AFTER, 0);
+      throttle(8);
+    end
+    stop();
+    check_frame_count(frame + 1);
+    check_counters();
+  endtask
+
   task automatic send_into_run(int beam);
     Spectrum s;
     s = new_spectrum(beam, 48, 1, 100);
@@ -1644,6 +1705,7 @@ module tb_ingest;
       "run_limit": scenario_run_limit();
       "run_beams": scenario_run_beams();
       "drop_stop": scenario_drop_stop();
+      "run_boundary": scenario_run_boundary();
       default: $fatal(1, "unknown MODE %s", mode);
     endcase
     if (spectra_out == 0) fail("no spectrum came out");

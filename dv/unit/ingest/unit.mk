@@ -1,5 +1,6 @@
 TESTS += ingest_rows ingest_framing ingest_drop ingest_boundary ingest_boundary_add ingest_reset ingest_boundary_close \
-  ingest_merged_frame ingest_stop_midspectrum ingest_queue_full ingest_run_limit ingest_run_beams ingest_drop_stop
+  ingest_merged_frame ingest_stop_midspectrum ingest_queue_full ingest_run_limit ingest_run_beams ingest_drop_stop \
+  ingest_run_boundary
 QUICK_TESTS += ingest_rows ingest_merged_frame ingest_stop_midspectrum ingest_queue_full ingest_drop_stop
 INGEST_F := dv/unit/ingest/files.f
 INGEST_STATE := $(call sim_random_state,izs_ingest izs_regs)
@@ -16,3 +17,4 @@ $(eval $(call sim_test,ingest_queue_full,$(INGEST_F),tb_ingest,$(INGEST_STATE) +
 $(eval $(call sim_test,ingest_run_limit,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=run_limit +WATCHDOG=20000000))
 $(eval $(call sim_test,ingest_run_beams,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=run_beams))
 $(eval $(call sim_test,ingest_drop_stop,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=drop_stop))
+$(eval $(call sim_test,ingest_run_boundary,$(INGEST_F),tb_ingest,$(INGEST_STATE) +MODE=run_boundary))
