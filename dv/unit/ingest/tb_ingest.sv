@@ -516,13 +516,7 @@ module tb_ingest;
     end
     run_slots += step;
     run_extra_slots += step - 1;
-    if (s.user <= run_last) begin
-      for (int b = run_last + 1; b <= run_top; b++) feed_dropped(b, 1);
-      for (int b = 0; b < s.user; b++) feed_dropped(b, 1);
-    end else begin
-      for (int b = run_last + 1; b < s.user; b++) feed_dropped(b, 1);
-    end
-    feed_dropped(s.user, 0);
+    for (int i = 1; i <= step; i++) feed_dropped((run_last + i) % (run_top + 1), i < step);
     run_last = s.user;
   endfunction
 
@@ -1048,9 +1042,7 @@ module tb_ingest;
       else if (kind < 82) beam = $urandom_range(BEAMS - 1);
       else if (kind < 90) beam = $urandom_range(BEAMS, MAX_BEAMS - 1);
       else beam = $urandom_range(MAX_BEAMS, 255);
-      s = new_spectrum(beam, 48, 1, 100);
-      send_q.push_back(s);
-      model_run_feed(s);
+      send_into_run(beam);
     end
     while (send_q.size() != 0 || sending) @(negedge clk);
     repeat (20) @(negedge clk);
@@ -1217,22 +1209,20 @@ module tb_ingest;
   // stray_at a spectrum of beam stray_beam is sent, which finds no slot but room in the order.
   task automatic fill_until_run(int beams, int stray_at, int stray_beam);
     int sent;
+    bit stray_sent;
     sent = 0;
+    stray_sent = stray_beam < 0;
     while (!dut.run_valid_reg) begin
       Spectrum s;
-      s = new_spectrum(sent % beams, 48, 1, $urandom_range(40, 200));
-      s.dropped = sent >= MAX_BEAMS;
+      bit stray;
+      stray = !stray_sent && sent == MAX_BEAMS + stray_at;
+      s = new_spectrum(stray ? stray_beam : sent % beams, 48, 1, $urandom_range(40, 200));
+      s.dropped = stray || sent >= MAX_BEAMS;
       send(s);
       while (send_q.size() != 0 || sending) @(negedge clk);
       @(negedge clk);
-      sent++;
-      if (sent == MAX_BEAMS + stray_at && stray_beam >= 0) begin
-        s = new_spectrum(stray_beam, 48, 1, 50);
-        s.dropped = 1;
-        send(s);
-        while (send_q.size() != 0 || sending) @(negedge clk);
-        @(negedge clk);
-      end
+      if (stray) stray_sent = 1;
+      else sent++;
       if (sent > 6 * MAX_BEAMS) $fatal(1, "no run after %0d spectra", sent);
     end
     model_run_start((sent - 1) % beams);
@@ -1261,17 +1251,15 @@ module tb_ingest;
     hold_ready = 1;
     fill_until_run(BEAMS, 5, BEAMS + 7);
     beam = run_last;
-    for (int i = 0; i < 3 * BEAMS + 10; i++) begin
-      Spectrum s;
-      beam = (beam + 1) % BEAMS;
-      if (i % 40 == 3) begin
-        s = new_spectrum($urandom_range(BEAMS, MAX_BEAMS - 1), 48, 1, 60);
-        send_q.push_back(s);
-        model_run_feed(s);
+    for (int i = 0; i < 3 * BEAMS + 14; i++) begin
+      int next;
+      if (i % 41 == 3) begin
+        next = $urandom_range(BEAMS, MAX_BEAMS - 1);
+      end else begin
+        beam = (beam + 1) % BEAMS;
+        next = beam;
       end
-      s = new_spectrum(beam, 48, 1, 100);
-      send_q.push_back(s);
-      model_run_feed(s);
+      send_into_run(next);
     end
     while (send_q.size() != 0 || sending) @(negedge clk);
     repeat (20) @(negedge clk);
@@ -1317,7 +1305,6 @@ module tb_ingest;
     // The waiting run is never replayed, so its slots are only counted.
     run_lazy = 1;
     for (int i = 0; i < 40; i++) begin
-      Spectrum s;
       int kind;
       int beam;
       kind = $urandom_range(99);
@@ -1326,9 +1313,7 @@ module tb_ingest;
       else if (kind < 85) beam = $urandom_range(BEAMS - 1);
       else if (kind < 95) beam = $urandom_range(BEAMS, MAX_BEAMS - 1);
       else beam = $urandom_range(MAX_BEAMS, 255);
-      s = new_spectrum(beam, 48, 1, 100);
-      send_q.push_back(s);
-      model_run_feed(s);
+      send_into_run(beam);
     end
     foreach (run_backlog[i]) begin
       if (run_backlog[i] >= WALKED) n_missing++;
@@ -1419,13 +1404,8 @@ module tb_ingest;
     // in order, with beams skipped above and below the new count
     walked_high = 0;
     for (int i = 0; i < 24; i++) begin
-      Spectrum s;
-      int beam;
-      beam = (run_last + (i % 6 == 2 ? 2 : 1)) % BEAMS;
       if (i % 6 == 2 && (run_last + 1) % BEAMS >= BEAMS_AFTER) walked_high++;
-      s = new_spectrum(beam, 48, 1, 100);
-      send_q.push_back(s);
-      model_run_feed(s);
+      send_into_run((run_last + (i % 6 == 2 ? 2 : 1)) % BEAMS);
     end
     while (send_q.size() != 0 || sending) @(negedge clk);
     repeat (20) @(negedge clk);
