@@ -10,7 +10,7 @@ architecture carries every fix, and *Izmir-SPS architecture notes* and
 revised architecture added rows R15 to R20. A third, of four changes made after
 the design was built (the STOP drain on unit emptiness, the hard-shed kill in the
 fetcher, buffer identity by block bits and the run of dropped slots in ingest),
-added rows R21 to R28, and four of those are not fixed yet.
+added rows R21 to R28, and two of those are not fixed yet.
 
 .. list-table::
    :header-rows: 1
@@ -230,27 +230,45 @@ added rows R21 to R28, and four of those are not fixed yet.
        beam 20. Every frame of the run walks beams 48 to 63, which count in
        ``CNT_BAD_BEAM`` and raise FRAMING, though none arrived.
      - moderate
-     - None yet. Listed in the README known issues.
-     - Not tested
+     - A run's top beam is the active ``BEAMS`` - 1 when it begins, so it
+       walks no beam at or above ``BEAMS``, and a dropped spectrum of such a
+       beam gets no place in it. A beam the run walks past is counted in
+       ``CNT_MISSING`` as the run grows. The frame side counts nothing for a
+       dropped slot, and one at or above the ``BEAMS`` active when it is
+       processed takes no slot.
+     - ``ingest_run_beams`` (``BEAMS`` 48 on 64, a run crossing beam 47
+       three times with beams 48 to 63 dropped into it: no bad or missing
+       beam counted, FRAMING low), ``ingest_run_boundary`` (``BEAMS`` 4
+       falls to 2 at frame 1,024 while a run waits), ``ingest_queue_full``
    * - R26
      - BEAMS 8, a run of dropped slots with last beam 3, then a stray beam 20
        and beam 4. The stray beam moves the run to 20, beam 4 begins a new
        frame, and every sample index after it is one frame late.
      - serious
-     - None was needed in the RTL for the case tested, which keeps the frames
-       sent and counts the stray beam in ``CNT_BAD_BEAM``. The specification's
-       text on the run has not been changed.
-     - ``top_drop_stray`` (beam 6 at ``BEAMS`` 4 on 8 beams)
+     - A stray beam that entered the order, as in ``top_drop_stray``,
+       already took no part in framing. One dropped while a run waited moved
+       the run as described, and now gets no place in it (R25 fix) and is
+       counted in ``CNT_DROPPED`` (R27 fix). The specification states both
+       paths.
+     - ``ingest_run_beams`` (beams 48 to 63 dropped into a waiting run at
+       ``BEAMS`` 48, and beam 55 dropped for want of a buffer slot),
+       ``ingest_queue_full`` (beams 8 to 63 into a run at ``BEAMS`` 8)
    * - R27
      - STOP is written while a run of dropped slots waits in ingest's order.
        STOP discards the run, so its drops never reach ``CNT_DROPPED`` and
        DROP is not raised.
      - moderate
-     - None yet. Counting drops from the arrival pulse would settle it. A run
-       of ``top_bresp_hold`` without the drop notices read 2,246 in
-       ``FRAME_LO`` after 4,296 frames sent, which this case would explain but
-       which was not checked. Listed in the README known issues.
-     - Not tested
+     - ``CNT_DROPPED`` counts ingest's arrival drop pulse and nothing else,
+       so every spectrum dropped while RUNNING is counted once and raises
+       DROP, whether its slot is later processed or discarded by STOP. A
+       dropped spectrum of a beam at or above ``BEAMS`` counts there too,
+       not in ``CNT_BAD_BEAM``. The ingest checker ties every
+       ``CNT_DROPPED`` event to the pulse. The short ``FRAME_LO`` once read
+       in ``top_bresp_hold`` (2,246 after 4,296 frames sent) was not looked
+       at again.
+     - ``ingest_drop_stop`` (STOP with a run waiting that holds walked
+       beams, beams at or above ``BEAMS`` and one above ``MAX_BEAMS``),
+       ``ingest_queue_full``, ``ingest_drop``
    * - R28
      - BEAMS drops to 1 at frame 8,192 and returns to 2 at frame 9,216 with
        passes 2 and 3 on. Pass-3 block 1 of beam 1 is closed by the removal

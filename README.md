@@ -168,29 +168,22 @@ two data corruption faults are known (the first two lines), and `make pnr` does 
 - The cap of 32 candidates applies per job, that is per beam and per block of each pass. A
   beam can therefore send up to 32 records for each of its four passes in the time of one
   native block when their blocks end together.
-- A run of dropped slots walks through beams at or above `BEAMS` up to `MAX_BEAMS` - 1, which
-  the specification counts as bad beams that never arrived (design review R25, not tested).
-- Spectra dropped into a run that still waits when STOP is written are discarded with the run,
-  so they never reach `CNT_DROPPED` and DROP is not raised (design review R27, not tested).
-  Counting drops from ingest's arrival pulse would settle it.
 - A decimated block closed by a removal of its beam or pass and opened again by its return
   within the same block gets a second job and a second summary (design review R28, not
   tested).
 - Ingest keeps the slots of spectra dropped while its order is full as one run of slots
-  (see the specification, Input and framing). A dropped spectrum whose beam lies above the
-  run's top beam, or whose slots would take the run past 65,536, gets no place, so a frame
-  it would have begun merges with the one before (`ingest_run_limit`).
-- The top-level model gives every dropped spectrum a slot of its own, counts the beams
-  skipped before it in `CNT_MISSING` and counts a dropped spectrum of a beam at or above
-  `BEAMS` in `CNT_DROPPED`. The specification counts a beam skipped inside a run in
-  `CNT_DROPPED`, a dropped spectrum whose beam proves bad in `CNT_BAD_BEAM`, and gives no slot
-  to a spectrum the run cannot take. The two agree for a stream in beam order with every beam
-  present, which is all that `top_desc_loss` sends. The ingest unit bench models the run as
-  specified. The model also activates a pending COMMIT only at boundaries after frame 0, where
-  the specification includes frame 0. No test commits between RUN and frame 0.
-- The specification still says that a spectrum of a beam at or above `BEAMS` inside a run of
-  dropped slots moves the run (design review R26). The RTL keeps the frames sent and counts it
-  in `CNT_BAD_BEAM` (`top_drop_stray`, beam 6 at `BEAMS` 4 on 8).
+  (see the specification, Input and framing). A dropped spectrum whose slots would take the
+  run past 65,536 gets no place, so a frame it would have begun merges with the one before
+  (`ingest_run_limit`).
+- A run takes its top beam from the `BEAMS` active when it begins and counts the beams it walks
+  past in `CNT_MISSING` as it grows. If an activation lowers `BEAMS` before the run is
+  processed, those counts stand for slots that then take no place (`ingest_run_boundary`).
+- The top-level model gives every dropped spectrum below `BEAMS` a slot of its own, where the
+  specification gives none to a spectrum that a run cannot take, and it checks a run's beams
+  against the `BEAMS` of its own frame rather than the one active when the run began. The two
+  agree for a stream in beam order with no activation while a run waits. The ingest unit bench models the
+  run as specified. The model also activates a pending COMMIT only at boundaries after frame 0,
+  where the specification includes frame 0. No test commits between RUN and frame 0.
 - In `top_stop_open` the writer opens block 4 after STOP while job 0 still reads slot 0, and
   job 0 is shed as the specification now states (R21). The kill reached the fetcher about
   49,900 cycles after that open, once the held read of tile 10 returned and its fill ended, not
