@@ -161,31 +161,23 @@ specification or the requirements, or a feature not yet built. This tree is not 
 - The cap of 32 candidates applies per job, that is per beam and per block of each pass. A
   beam can therefore send up to 32 records for each of its four passes in the time of one
   native block when their blocks end together.
-- A run of dropped slots walks through beams at or above `BEAMS` up to `MAX_BEAMS` - 1, which
-  the specification counts as bad beams that never arrived (design review R25). In
-  `top_drop_beams` (4 beams on 8, every beam sent in order) no such count reached
-  `CNT_BAD_BEAM` and FRAMING stayed clear.
-- Spectra dropped into a run that still waits when STOP is written are discarded with the run,
-  so they never reach `CNT_DROPPED` and DROP is not raised (design review R27).
-  `top_drop_stop` fails on this and stays in the suite (`dv/known_issues.txt`).
-  Counting drops from ingest's arrival pulse would settle it.
 - A decimated block closed by a removal of its beam or pass stays closed when the beam or
   pass returns inside it, and the return begins at the next block (design review R28). This
   is tested on scrunch (`scrunch_reopen`) and at the top level (`top_reopen`, one job per
   (beam, pass, block)).
-- Ingest keeps the slots of spectra dropped while its order is full as one run of slots
-  (see the specification, Input and framing). A dropped spectrum whose beam lies above the
-  run's top beam, or whose slots would take the run past 65,536, gets no place, so a frame
-  it would have begun merges with the one before (`ingest_run_limit`).
 - The top-level model is told which spectra ingest dropped on arrival, and takes drops that
   follow each other as one run of dropped slots. It counts the beams a run walks past with the
   `BEAMS` of the run's own processing, where ingest counts them with the `BEAMS` active as they
   arrive, so the two can differ when an activation changes `BEAMS` while a run waits, which no
   test does. It cannot tell a spectrum dropped for want of a FIFO slot from one dropped into a
   run, which differ only at the run's limit of 65,536 slots.
-- The specification still says that a spectrum of a beam at or above `BEAMS` inside a run of
-  dropped slots moves the run (design review R26). The RTL keeps the frames sent and counts it
-  in `CNT_BAD_BEAM` (`top_drop_stray`, beam 6 at `BEAMS` 4 on 8).
+- Ingest keeps the slots of spectra dropped while its order is full as one run of slots
+  (see the specification, Input and framing). A dropped spectrum whose slots would take the
+  run past 65,536 gets no place, so a frame it would have begun merges with the one before
+  (`ingest_run_limit`).
+- A run takes its top beam from the `BEAMS` active when it begins and counts the beams it walks
+  past in `CNT_MISSING` as it grows. If an activation lowers `BEAMS` before the run is
+  processed, those counts stand for slots that then take no place (`ingest_run_boundary`).
 - In `top_stop_open` the writer opens block 4 after STOP while job 0 still reads slot 0, and
   job 0 is shed as the specification now states (R21). The kill reached the fetcher about
   49,900 cycles after that open, once the held read of tile 10 returned and its fill ended, not
