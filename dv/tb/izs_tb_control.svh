@@ -1055,6 +1055,8 @@
         end
         default: ;
       endcase
+    endfunction
+
     // CARRY WRITE RESPONSES HELD ACROSS A JOB CHANGE
     // The last burst of each job's last tile is held in memory until 20 frames after the next
     // job of beam 0 pass 0 is released, so the two jobs run back to back. The response of the
