@@ -65,7 +65,7 @@ define pd_synthesize
 	    echo "FAIL synthesis $(1) ($(PD_BUILD)/synth/$(1)/synth.log)"; exit 1; }
 endef
 
-.PHONY: synth pnr pd-check-tools pd-top-test-synth pd-top-test
+.PHONY: synth pnr pd-check-tools pd-top-test-synth pd-top-test pd-top-test-vl pd-top-vl-libs
 
 pd-check-tools:
 	@for tool in $(GATESYN) $(LAYPNR) $(EQCHECK) $(POPPY) python3; do \
@@ -216,14 +216,19 @@ PD_TOP_TB_FILES = $(filter-out dv/tb/izs_invariants.sv,$(filter dv/%,$(shell cat
 
 pd-top-test-synth: $(addprefix pd-synth-top_test_,$(PD_TOP_UNITS))
 
-pd-top-test:
-	@rm -f $(PD_TOP_DIR)/top_test.result && mkdir -p $(PD_TOP_DIR)
+# pd_top_shims: each unit's netlist with its top renamed, and the shim that holds it.
+define pd_top_shims
 	@for unit in $(PD_TOP_UNITS); do \
 	  netlist=$(PD_BUILD)/synth/top_test_$$unit/netlist.v; \
 	  sed -e "s/^module izs_$$unit(/module izs_$${unit}_gates(/" $$netlist > $(PD_TOP_DIR)/$${unit}_gates.v && \
 	  python3 tools/pnr_gate_tb.py shim $$netlist izs_$$unit MAX_BEAMS=$(PD_BEAMS_top_test) \
 	    > $(PD_TOP_DIR)/$${unit}_shim.v || exit 1; \
 	done
+endef
+
+pd-top-test:
+	@rm -f $(PD_TOP_DIR)/top_test.result && mkdir -p $(PD_TOP_DIR)
+	$(pd_top_shims)
 	@echo "netlist test $(PD_TOP_TEST_NAME) (log $(PD_TOP_DIR)/top_test.log)"
 	@start=$$(date +%s); $(POPPY) sim -nospecify +incdir+rtl +incdir+dv/tb \
 	  +define+IZS_TB_MAX_BEAMS=$(PD_BEAMS_top_test) --top tb_top --seed $(SEED) +SEED=$(SEED) \
@@ -235,3 +240,75 @@ pd-top-test:
 	    echo "PASS $(PD_TOP_TEST_NAME) $$seconds s" > $(PD_TOP_DIR)/top_test.result; \
 	  else echo "FAIL $(PD_TOP_TEST_NAME) rc $$rc $$seconds s" > $(PD_TOP_DIR)/top_test.result; fi; \
 	  cat $(PD_TOP_DIR)/top_test.result
+
+# The same test under Verilator 5.052, from a random two-state start drawn from SEED. One
+# Verilator run over all eleven netlists took 5.9 GB before elaboration, so each netlist is made
+# alone into a library (--lib-create, whose wrapper keeps the name izs_UNIT_gates) and the
+# testbench build links the eleven. Verilator takes up to 4.9 GB on the largest unit, so the
+# units are verilated one after another, largest first, while the C++ of the last one compiles
+# beside it (make -j2). The flip-flops come from the platform's dff.v instead of its SEQ file,
+# because the table primitives there wait on an edge of a timing notifier in each of the
+# 222,000 flip-flops, which more than doubled the C++ of a unit. The netlists hold no other
+# sequential cell, so a cell that dff.v lacks stops the build. The libraries are compiled at -O0,
+# because -O1 took twice as long for each megabyte of C++.
+PD_VL_DIR = $(PD_TOP_DIR)/vl
+PD_VL_ORDER ?= cand boxcar tree1 detrend tree2 ingest wdma sched scrunch rdma regs
+PD_VL_TIMER ?= /usr/bin/time
+# Plusargs that only print, such as +VERBOSE, which logs each job as it is released.
+PD_VL_RUN_ARGS ?=
+PD_VL_CELL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(PD_PLATFORM)/verilog/stdcell/*RVT*.v)) \
+  $(PD_PLATFORM)/verilog/stdcell/dff.v $(PD_PLATFORM)/verilog/stdcell/empty.v
+# The unit checkers bind to nets inside the units, as the invariant checker does, and are left
+# out (izs_cand_chk reads u_out.out_tag_reg).
+PD_VL_TB_FILES = $(filter-out dv/checkers/%,$(PD_TOP_TB_FILES))
+PD_VL_OPTIONS = --timing -Wno-fatal --x-initial unique --x-assign unique --output-split 20000 \
+  --output-split-cfuncs 2000
+
+# pd_vl_rules: $(1) unit, $(2) the unit verilated before it
+define pd_vl_rules
+$(PD_VL_DIR)/$(1)/verilated: | $(if $(2),$(PD_VL_DIR)/$(2)/verilated)
+	@rm -rf $(PD_VL_DIR)/$(1) && mkdir -p $(PD_VL_DIR)/$(1)
+	@$(PD_VL_TIMER) -f '%e s %M KB' -o $(PD_VL_DIR)/$(1)/verilator.time \
+	  verilator --cc $(PD_VL_OPTIONS) --lib-create izs_$(1)_gates --top-module izs_$(1)_gates \
+	  -Mdir $(PD_VL_DIR)/$(1) $(PD_TOP_DIR)/$(1)_gates.v $(PD_VL_CELL_MODELS) $(wildcard rtl/macros/*.v) \
+	  > $(PD_VL_DIR)/$(1)/verilator.log 2>&1 || \
+	  { echo "FAIL Verilator $(1) ($(PD_VL_DIR)/$(1)/verilator.log)"; exit 1; }
+	@touch $$@ && echo "verilated $(1) in $$$$(cat $(PD_VL_DIR)/$(1)/verilator.time)"
+
+$(PD_VL_DIR)/$(1)/libizs_$(1)_gates.a: $(PD_VL_DIR)/$(1)/verilated
+	@$(PD_VL_TIMER) -f '%e s %M KB' -o $(PD_VL_DIR)/$(1)/make.time \
+	  $(MAKE) --no-print-directory -C $(PD_VL_DIR)/$(1) -f Vizs_$(1)_gates.mk OPT_FAST=-O0 OPT_SLOW=-O0 \
+	  > $(PD_VL_DIR)/$(1)/make.log 2>&1 || { echo "FAIL C++ of $(1) ($(PD_VL_DIR)/$(1)/make.log)"; exit 1; }
+	@echo "compiled $(1) in $$$$(cat $(PD_VL_DIR)/$(1)/make.time)"
+endef
+$(foreach unit,$(PD_VL_ORDER),$(eval $(call pd_vl_rules,$(unit),$(lastword $(pd_vl_before)))) \
+  $(eval pd_vl_before += $(unit)))
+
+pd-top-vl-libs: $(foreach unit,$(PD_VL_ORDER),$(PD_VL_DIR)/$(unit)/libizs_$(unit)_gates.a)
+
+pd-top-test-vl:
+	@rm -rf $(PD_TOP_DIR)/top_test_vl.result $(PD_VL_DIR) && mkdir -p $(PD_VL_DIR)
+	$(pd_top_shims)
+	@start=$$(date +%s); $(PD_MAKE) -j2 pd-top-vl-libs || \
+	  { echo "FAIL $(PD_TOP_TEST_NAME) libraries" > $(PD_TOP_DIR)/top_test_vl.result; \
+	    cat $(PD_TOP_DIR)/top_test_vl.result; exit 1; }; \
+	  echo "libraries built in $$(( $$(date +%s) - start )) s"
+	@echo "Verilator build of tb_top (log $(PD_VL_DIR)/top/build.log)"
+	@mkdir -p $(PD_VL_DIR)/top && $(PD_VL_TIMER) -f '%e s %M KB' -o $(PD_VL_DIR)/top/build.time \
+	  verilator --binary --assert $(PD_VL_OPTIONS) --build-jobs 2 -MAKEFLAGS OPT_FAST=-O1 \
+	  +incdir+rtl +incdir+dv/tb +define+IZS_TB_MAX_BEAMS=$(PD_BEAMS_top_test) --top-module tb_top \
+	  -Mdir $(PD_VL_DIR)/top -o sim rtl/$(TOP).v \
+	  $(foreach unit,$(PD_TOP_UNITS),$(PD_TOP_DIR)/$(unit)_shim.v $(PD_VL_DIR)/$(unit)/izs_$(unit)_gates.sv \
+	    $(abspath $(PD_VL_DIR)/$(unit)/libizs_$(unit)_gates.a)) \
+	  $(PD_VL_TB_FILES) > $(PD_VL_DIR)/top/build.log 2>&1 || \
+	  { echo "FAIL $(PD_TOP_TEST_NAME) build" > $(PD_TOP_DIR)/top_test_vl.result; \
+	    cat $(PD_TOP_DIR)/top_test_vl.result; exit 1; }
+	@echo "built in $$(cat $(PD_VL_DIR)/top/build.time); netlist test $(PD_TOP_TEST_NAME) (log $(PD_TOP_DIR)/top_test_vl.log)"
+	@start=$$(date +%s); $(PD_VL_TIMER) -f '%e s %M KB' -o $(PD_VL_DIR)/run.time \
+	  $(PD_VL_DIR)/top/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED) \
+	  $(PD_TOP_TEST_PLUSARGS) $(PD_VL_RUN_ARGS) > $(PD_TOP_DIR)/top_test_vl.log 2>&1; \
+	  rc=$$?; seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(PD_TOP_DIR)/top_test_vl.log; then \
+	    echo "PASS $(PD_TOP_TEST_NAME) $$seconds s" > $(PD_TOP_DIR)/top_test_vl.result; \
+	  else echo "FAIL $(PD_TOP_TEST_NAME) rc $$rc $$seconds s" > $(PD_TOP_DIR)/top_test_vl.result; fi; \
+	  cat $(PD_TOP_DIR)/top_test_vl.result; echo "run took $$(cat $(PD_VL_DIR)/run.time)"
