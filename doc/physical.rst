@@ -107,6 +107,39 @@ We first synthesized ``izs_top`` whole with the units kept as modules (818,558 c
 needs over 4 GB, and on the shared machine the out-of-memory handler stopped each of four runs,
 the last two at 4.2 GB after 18 and 32 minutes. A unit alone needs at most 1.2 GB.
 
+The same test is built for Verilator by ``make pd-top-test-vl``. One Verilator build of all
+eleven netlists took 5.9 GB before the design was elaborated, so each netlist is built alone
+into a library, and the testbench build links the eleven. The unit checkers of ``dv/checkers``
+bind to nets inside the units as the invariant checker does, and are left out too. The
+registers, inside the libraries as well, start from values drawn from the seed. We ran the
+steps of the target by hand on the shared machine, with one Verilator process and one compile
+at a time. The five smallest units were compiled at ``-O1`` and the rest at ``-O0``, and
+``izs_cand`` was built without ``--output-split-cfuncs``:
+
+=========== ============== ================ ======= ======================
+Unit        Verilator time Verilator memory C++     Compile time, memory
+=========== ============== ================ ======= ======================
+izs_cand    16.5 min       4.9 GB           136 MB  8.2 min, 1.7 GB
+izs_boxcar  16.1 min       4.5 GB           172 MB  14.0 min, 1.3 GB
+izs_tree1   9.5 min        3.7 GB           131 MB  13.7 min, 0.6 GB
+izs_detrend 4.0 min        2.6 GB           105 MB  7.0 min, 1.0 GB
+izs_tree2   3.1 min        2.2 GB           59 MB   2.9 min, 0.3 GB
+izs_ingest  1.6 min        1.0 GB           35 MB   2.3 min, 0.4 GB
+izs_sched   0.7 min        0.6 GB           23 MB   2.7 min, 0.4 GB
+izs_wdma    0.7 min        0.7 GB           22 MB   2.0 min, 0.3 GB
+izs_scrunch 0.5 min        0.5 GB           16 MB   2.1 min, 0.4 GB
+izs_rdma    0.3 min        0.3 GB           8 MB    1.1 min, 0.3 GB
+izs_regs    0.2 min        0.2 GB           6 MB    0.9 min, 0.3 GB
+=========== ============== ================ ======= ======================
+
+The libraries were done 64 minutes after the first Verilator call. The testbench then took 5 s
+in Verilator and 49 s to compile, at 0.5 GB. The run of ``top_pass0`` with ``SEED`` 1 held
+0.8 GB and went at 2.1 to 2.6 ms a cycle on the loaded machine. It was stopped after 34
+minutes at cycle 922,485, with no error logged, past the 1,100 frames of the test but before the
+testbench had seen the first job released. The first block of 1,024 frames ends near cycle
+678,000, and whether the netlist had stopped or was still working is not known. So ``make
+pd-top-test-vl`` has not passed yet, and the run of the simulator has not either.
+
 Results
 -------
 

@@ -160,7 +160,9 @@ two data corruption faults are known (the first two lines), and `make pnr` does 
 - No top-level test has run to its end on a netlist. `make pd-top-test` runs `top_pass0` on the
   units synthesized one by one at 8 beams (830,407 cells) under the RTL of `izs_top`, which
   holds no logic of its own. The out-of-memory handler stopped both runs, at 4.3 and 8.3 GB, on
-  the shared machine.
+  the shared machine. Under Verilator (`make pd-top-test-vl`) the same netlists build, and
+  one run was stopped after 34 minutes at cycle 922,485, with no job released yet
+  (`doc/physical.rst`).
 - The live-row count of a record is the job's count from ingest (specification, Live rows of
   a job), not a per-trial count from the mask run through the level-1 tree as the
   requirements describe. The two differ only for trials whose dispersion sweep crosses a
