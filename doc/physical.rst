@@ -147,26 +147,30 @@ Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` was run on the design with all eleven units joined in ``izs_top``
-(``MAX_BEAMS`` = 64, slow corner), on the RTL with the timing changes below and the STOP
-drain, ring identity and kill changes of the scheduler. It took about 4 minutes on 8 threads
-and passed.
+(``MAX_BEAMS`` = 64, slow corner), on the RTL of this tree: the timing changes below, the
+carry fence, the shut flags of ``izs_scrunch`` and the drop counting of ``izs_ingest``. It took
+about 5 minutes on 4 threads and passed. The run before the last three changes gave 993,825
+cells and +62 ps.
 
 ============================================ =================
 Figure                                       Value
 ============================================ =================
-Cells                                        993,825
-Registers                                    240,324
-Area                                         2,903,545 um^2
+Cells                                        994,545
+Registers                                    240,932
+Area                                         2,903,639 um^2
 Macros                                       1,364
-Setup slack, layout estimate                 +62 ps
-Setup slack, ideal clock, unbuffered         -922 ps
+Setup slack, layout estimate                 +26 ps
+Setup slack, ideal clock, unbuffered         -1,532 ps
 RAMs over 4,096 bits built from flops        0
 ============================================ =================
 
-The macros make up most of the area. The slack that counts is the layout estimate. The ideal
-clock figure takes every fan-out unbuffered, and its worst path runs from the write valid of
-the tree2 core through a fan-out of 40 to the flop rows of the small tree2 RAMs, which the
-buffering of the layout takes apart.
+The macros make up most of the area. The slack that counts is the layout estimate, whose worst
+path is the scale accumulator of a detrend lane (``inc_reg`` to ``acc_reg``). The ideal clock
+figure takes every fan-out unbuffered. Its worst path runs from the beam register of
+``izs_scrunch`` through the decode of 64 beams to the shut flags, which the buffering of the
+layout takes apart, and ``izs_scrunch`` alone met setup with 79.6 ps to spare after layout
+(below). Before the shut flags the worst such path ran from the write valid of the tree2 core
+through a fan-out of 40 to the flop rows of the small tree2 RAMs (-922 ps).
 
 Four changes took the design from -131 ps to +62 ps. Each sub-bank of the tree2 buffers now
 keeps its own registered port select and fill hit, the boxcar prefix add and boxcar
@@ -199,154 +203,134 @@ Layout, unit by unit
 ~~~~~~~~~~~~~~~~~~~~
 
 The table holds the last run of each block, from the one ``syn/config.mk`` and
-``syn/izs_top.sdc``. Three sets of runs stand in it:
+``syn/izs_top.sdc``, each through the steps of ``make pnr`` for one block
+(``make pd-block-BLOCK pd-reset-BLOCK``), not inside one call of ``make pnr``. The RTL column
+names the commit of the run. The RTL of each unit in those commits is that of this tree,
+except for the first ``izs_wdma`` run, which came before the select change described below.
+Where a block was run twice, both runs are given, the first above.
 
-- ``izs_skid``, ``izs_fifo``, ``izs_regs``, ``izs_rdma``, ``izs_sched``, ``izs_wdma`` and
-  ``izs_ingest`` were laid out on the RTL of commit ``d241bcf`` through the steps of ``make pnr``
-  (``make pd-block-BLOCK pd-reset-BLOCK``), the six small blocks one at a time on one thread and
-  ``izs_ingest`` beside them on two. ``izs_tree2`` was started on two threads at the same time
-  (below).
-- ``izs_scrunch`` and ``izs_tree2`` were laid out on the RTL of commit ``66b450f`` in the same
-  way. The 10% slew margin was set after the first run of ``izs_scrunch`` and after ``izs_tree2``
-  had passed global routing. ``izs_scrunch`` was not run again, and the run of ``izs_tree2`` on
-  commit ``d241bcf`` was stopped by its time limit (below).
-- ``izs_tree1``, ``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` were laid out on the RTL of
-  commit ``d241bcf`` through the same steps with ``PD_THREADS=2``, two at a time. They ran on
-  the settings of ``syn/config.mk`` that the ``izs_ingest`` run had, with none of their own.
-  Other jobs again loaded the machine to between 20 and 45 on 8 cores and at times left less
-  than 1 GB of memory free.
+Slack is in ps at the WC and BC corners after extraction, and the slew column counts the pins
+over their slew limit at WC after extraction (with the worst excess). Cells and area count no
+fillers or taps, and include the macros (1 in ``izs_sched``, 8 in ``izs_regs``, 1 in
+``izs_rdma``, 41 in ``izs_wdma``, 43 in ``izs_scrunch``, 2 in ``izs_ingest``, 80 in
+``izs_tree1`` and 512 in ``izs_tree2``). Every run had no router DRC violation, no unrouted net
+and no load violation. The reset column is the check of the synthesized netlist from unknown
+register values, and the time column is that of the router's flow alone.
 
-Other jobs loaded the machine to some 25 to 45 on 8 cores during these runs and at times left
-less than 1 GB of memory free.
+=========== ===== ======= ======== =========== ======== ======= ======== ======= =========== =========== ===== =======
+Block       Beams RTL     Cells    Area um^2   WC setup WC hold BC setup BC hold Slew        Equivalence Reset Time, s
+=========== ===== ======= ======== =========== ======== ======= ======== ======= =========== =========== ===== =======
+izs_skid    -     d241bcf      316        40.3   1116.4    26.3   1272.1    24.4 0           proved      pass
+izs_fifo    -     d241bcf      647        83.6    969.3    25.5   1199.7    23.2 0           proved      pass
+izs_regs    64    4ae64ee   10,903     8,638.8    300.3    71.8    625.1    24.5 0           proved      pass      158
+izs_sched   8     95e48d3   26,056     5,017.5    273.1    60.4    651.8    10.5 0           proved      pass      368
+izs_rdma    64    95e48d3   17,558     5,089.3    625.1    55.5    740.1     9.0 0           proved      pass      112
+izs_wdma    8     95e48d3   57,863   119,961.5     -1.2    51.2    460.6     7.1 0           proved      pass    1,098
+izs_wdma    8     4ae64ee   55,929   119,791.6    116.5    52.5    478.0    11.2 0           proved      pass      554
+izs_ingest  8     4ae64ee   43,569     9,378.5    250.3    37.7    631.2     9.7 0           no answer   pass      350
+izs_scrunch 64    1172fc3   52,671   130,806.6     79.6    47.8    799.6    12.8 0           proved      pass      478
+izs_tree1   8     d241bcf  261,368   250,207.7     18.7    52.6    492.9    11.6 1 (1.1 ps)  no answer   pass    6,979
+izs_tree1   8     15ddeb8  241,370   248,136.4     -7.9    51.4    488.8     7.1 3 (7.2 ps)  no answer   pass    3,086
+izs_tree2   64    15ddeb8  157,604   199,024.5    150.2    32.4    805.8     9.3 2 (17.9 ps) proved      pass    2,249
+izs_tree2   64    80369ca  158,030   198,936.6    135.8    36.9    807.0    10.3 1 (11.8 ps) proved      pass    1,831
+izs_detrend 64    95e48d3  122,830    17,419.5    102.0    23.4    461.6     8.5 0           proved      pass      828
+izs_boxcar  64    d241bcf  231,018    34,923.8    183.6    29.9    594.8     7.7 0           proved      pass    3,159
+izs_cand    8     d241bcf  218,098    34,873.1    111.0    37.7    495.8    10.0 0           proved      pass    2,567
+=========== ===== ======= ======== =========== ======== ======= ======== ======= =========== =========== ===== =======
 
-Slack is in ps at the WC and BC corners after extraction. Cells and area count no fillers or
-taps, and include the macros (1 in ``izs_sched``, 8 in ``izs_regs``, 1 in ``izs_rdma``, 41 in
-``izs_wdma``, 43 in ``izs_scrunch``, 2 in ``izs_ingest`` and 512 in ``izs_tree2``).
-The reset column is the check of the synthesized netlist from unknown register values. The
-two rows of ``izs_scrunch`` are its two runs, the first without the slew margin.
+Ten of the thirteen blocks meet every check on their present RTL: ``izs_skid``, ``izs_fifo``,
+``izs_regs``, ``izs_sched``, ``izs_rdma``, ``izs_wdma``, ``izs_scrunch``, ``izs_detrend``,
+``izs_boxcar`` and ``izs_cand``. ``izs_ingest`` meets every layout check, and its equivalence
+check is below. The unit test ``sched_flow`` passed on the synthesized netlist
+of ``izs_sched`` on commit ``95e48d3`` (``make pd-netlist-test``).
 
-=========== ===== ======== =========== ======== ======= ======== ======= === ======== =========== =====
-Block       Beams Cells    Area um^2   WC setup WC hold BC setup BC hold DRC Unrouted Equivalence Reset
-=========== ===== ======== =========== ======== ======= ======== ======= === ======== =========== =====
-izs_skid    -          316        40.3   1116.4    26.3   1272.1    24.4   0        0 proved      pass
-izs_fifo    -          647        83.6    969.3    25.5   1199.7    23.2   0        0 proved      pass
-izs_sched   8       25,144     4,912.6    249.2    59.6    695.7     9.0   0        0 proved      pass
-izs_regs    64       9,959     8,545.7    493.7    27.9    656.1    22.2   0        0 proved      pass
-izs_rdma    64      18,442     5,112.0    565.2    58.8    729.5    12.5   0        0 proved      pass
-izs_wdma    8       57,747   119,860.0    136.0    57.4    508.3    14.5   0        0 proved      pass
-izs_scrunch 64      43,528   129,893.7    212.0    15.7    841.1     4.1   0        0 proved      pass
-izs_scrunch 64      43,770   130,016.1    162.3    22.0    856.0    -9.0   0        0 proved      pass
-izs_ingest  8       45,678     9,566.8    269.8    37.0    617.3     9.4   0        0 no answer   pass
-izs_tree2   64     162,504   199,190.9    104.7    39.0    796.8    10.3   0        0 proved      pass
-izs_tree1   8      261,368   250,207.7     18.7    52.6    492.9    11.6   0        0 no answer   pass
-izs_detrend 64     123,346    17,328.9    146.7    21.8    526.8     8.8   0        0 proved      pass
-izs_boxcar  64     231,018    34,923.8    183.6    29.9    594.8     7.7   0        0 proved      pass
-izs_cand    8      218,098    34,873.1    111.0    37.7    495.8    10.0   0        0 proved      pass
-=========== ===== ======== =========== ======== ======= ======== ======= === ======== =========== =====
+The runs of this tree were made on a machine with fewer other jobs than before (a load of 8 to
+26 on 8 cores), two to four blocks at a time on one to three threads each. The
+out-of-memory handler stopped none of them. The first ``izs_wdma`` run of ``4ae64ee`` ended on
+a full disk in the fill step and was started again from the beginning.
 
-``izs_scrunch`` was laid out twice. The first run routed with no DRC violation and no
-unrouted net, its routed netlist was proved equal to its RTL, and its netlist left reset with
-every control output known, but one slew violation remained at WC: a buffer that timing repair
-added (``rebuffer1917``) drove 324.9 ps against the limit of 320 ps. Its detailed routing was
-interrupted once and was run again from the saved global route with the same settings. The
-second run, with the 10% slew margin now in ``syn/config.mk``, has no slew violation but misses
-hold at BC by 9.0 ps. Its routed netlist was also proved equal and its netlist left reset
-with every control output known. Neither run meets every check, and the first is the better one.
+``izs_wdma`` on ``95e48d3`` missed setup at WC by 1.2 ps from the input ``cw_valid`` to the
+write-response queue. The carry fence had put the job end ahead of the carry record in the
+queue's word select, so the carry input passed two select levels, behind the long hold-repair
+chains that every input of a unit gets (the clock reaches its registers some 390 ps after the
+port, while the minimum input delay is 50 ps). The job end now takes the last branch of the
+select, which it can, because a marker that could load holds the queue's room. The run on
+``4ae64ee`` met setup with 116.5 ps to spare.
 
-``izs_ingest`` took 581 s of layout and met every layout check, with positive slack at both
-corners and no slew or load violation. The equivalence check of its routed netlist still does
-not decide. On commit ``66b450f`` it used up a budget of 1,200 s without pairing the registers
-of the two designs. On commit ``d241bcf`` ``make pd-eq-ingest`` gave it 3,600 s and named the
-reset, held low for one cycle, and it again ended with no answer (exit 2) after 3,600 s at a
-peak of 1.3 GB. The checker found no partner for 79 registers of the reference, most of which
-synthesis had merged, held constant or left without a path to a port. By the checker's list,
-the reset sets 445 registers of the synthesized netlist and leaves 9,243 unset. The checker
-suggests letting unset registers be chosen after the reset or taking unknown bits of the
-reference as don't-care. Each of these lets something off, so neither was tried, and the check
-counts as a failure.
+``izs_scrunch`` now meets every check. Its two earlier runs on commit ``66b450f``, before the
+shut flags, each missed once: one slew pin 4.9 ps over at WC without the slew margin, and BC
+hold by 9.0 ps with the 10% margin that ``syn/config.mk`` now sets for every block.
 
-``izs_tree2`` (82,790 cells and 512 macros after synthesis) now places and routes with the
-2 um halo, and meets every check. Global placement took 16 minutes. Global routing left 5,762
-gcell edges over their derated capacity by 7,728 tracks in all, each with tracks to spare,
-and detailed routing took these up and ended with no violation. The first run reached detailed
-routing after 45 minutes and was stopped there by its 2,700 s limit, and the limit of the units
-past 80,000 cells is now 5,400 s. Detailed routing was then started four times from the saved
-global route with the same settings. The machine's out-of-memory handler stopped the first
-three (at 3.3, 2.0 and 1.5 GB, while other jobs held the rest of the 24 GB), and the fourth
-finished with the rest of the flow in 29 minutes, at a peak above 4 GB. The figures are the same as those of the
-earlier run at these settings below, because the RTL of ``izs_tree2`` had not changed between
-them and the flow gives the same result for the same inputs. Both runs predate the sub-bank
-select change of the tree2 buffers, and their row stays in the table until a run on the present
-RTL finishes.
+``izs_tree1`` misses after two runs. The first (commit ``d241bcf``, 10% slew margin) left one
+pin at WC, the input ``B`` of ``_240450_``, at 321.1 ps against 320 ps. Its detailed routing
+was started again from the saved global route after the out-of-memory handler stopped the
+first attempt, so its time is the sum of 4,642 s and 2,337 s. The second, with a 20% slew
+margin for this unit, did worse: three pins up to 7.2 ps over (``rebuffer9587``) and setup
+missed at WC by 7.9 ps. ``syn/config.mk`` therefore keeps the 10% margin for ``izs_tree1``.
+Its 80 delay-line macros set the core at 599,006 um^2 for 40% utilization, and the clock tree
+reaches the registers 651 to 738 ps after the port, so hold repair puts tens of thousands of
+buffers on the input paths. The equivalence check of its routed netlist has given no answer in
+four runs: after 1,200 s twice, after 2,020 s of a 3,600 s budget, when it found no relation
+between the registers of the two designs and asked for the reset, and after 3,467 s of
+3,600 s with ``rst_n`` named as the reset, at a peak of 4.6 GB, because the reset leaves most
+registers unset.
 
-On commit ``d241bcf``, with the sub-bank select change, ``izs_tree2`` synthesized to 83,074 cells
-(22,032 registers, 512 macros) with a layout estimate of +307 ps. Its layout by
-``make pd-block-tree2 PD_THREADS=2`` was stopped by the 5,400 s limit after 11 minutes of detailed
-routing, so it fails. The stages before took 19 minutes of global placement (final overflow
-0.099), 25 minutes of clock tree and repair, in which hold repair added 8,421 buffers, and 23
-minutes of global routing. Detailed routing had reached a peak of 3.5 GB. The earlier runs
-reached detailed routing after 45 minutes, so this run lost most of its time to the load of
-the machine, but we have not shown that it would finish in 5,400 s on a quiet one. Its
-equivalence check did not run. Its synthesized netlist passed the reset check
-(``make pd-reset-tree2``).
+``izs_tree2`` misses after two runs on its present RTL, the sub-bank select of the tree2
+buffers. With the 10% margin two pins ended over their slew limit at WC, ``rebuffer48875`` by
+17.9 ps and ``rebuffer48880`` by 1.0 ps. With a 20% margin for this unit, which
+``syn/config.mk`` keeps, only ``rebuffer48880`` remained, 11.8 ps over. Both runs met every
+other check, within the 5,400 s limit, and both routed netlists were proved equal. An earlier
+run on commit ``d241bcf`` was stopped by that limit on a machine loaded to 25 to 45. Global
+placement took 16 to 19 minutes in every run, and hold repair added some 8,400 buffers.
+
+The equivalence check of ``izs_ingest`` does not decide. On commit ``66b450f`` it used up a
+budget of 1,200 s without pairing the registers of the two designs, and on commit ``d241bcf``,
+with 3,600 s and the reset named and held low for one cycle, it again ended with no answer
+(exit 2) at a peak of 1.3 GB. The checker found no partner for 79 registers of the reference,
+most of which synthesis had merged, held constant or left without a path to a port. By the
+checker's list, the reset sets 445 registers of the synthesized netlist and leaves 9,243 unset.
+The checker suggests letting unset registers be chosen after the reset or taking unknown bits
+of the reference as don't-care. Each of these lets something off, so neither was tried, and
+the check counts as a failure.
+On the present RTL (commit ``4ae64ee``) the same job again ended with no answer after 3,185 s
+of its 3,600 s budget, for the same reasons: no relation was found between the registers, 13
+registers of the reference have no partner, and the reset leaves registers unset.
 
 The four largest units were synthesized again on commit ``d241bcf`` as the first step of
 ``make pd-block-BLOCK``. The estimate is the synthesis slack with the buffers, wires and clock
-tree of the layout. The layout time is that of the router's flow alone.
+tree of the layout.
 
-=========== ===== ======= ========= ====== ======== ===================
-Unit        Beams Cells   Registers Macros Estimate Layout time
-=========== ===== ======= ========= ====== ======== ===================
-izs_tree1   8     142,042    36,578     80 +11 ps   4,642 s and 2,337 s
-izs_detrend 64    103,414    25,176      0 +60 ps   1,318 s
-izs_boxcar  64    182,883    44,434      2 +33 ps   3,159 s
-izs_cand    8     195,783    63,145      0 +2 ps    2,567 s
-=========== ===== ======= ========= ====== ======== ===================
+=========== ===== ======= ========= ====== ========
+Unit        Beams Cells   Registers Macros Estimate
+=========== ===== ======= ========= ====== ========
+izs_tree1   8     142,042    36,578     80 +11 ps
+izs_detrend 64    103,414    25,176      0 +60 ps
+izs_boxcar  64    182,883    44,434      2 +33 ps
+izs_cand    8     195,783    63,145      0 +2 ps
+=========== ===== ======= ========= ====== ========
 
-``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` met every check in one run each, within their
-5,400 s limit. Hold repair put in 11,187, 35,703 and 11,240 buffers, half or more of the cells
-that layout added. The clock reaches the registers some 270 ps (``izs_detrend``), 340 ps
-(``izs_boxcar``) and 355 ps (``izs_cand``) after the clock port, while the minimum input delay
-is 50 ps. Detailed routing had cleared every violation by its sixth iteration. The three routed
-netlists were proved equal to their RTL in about 4, 14 and 12 minutes, and the three
-synthesized netlists left reset with every control output known.
+In ``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` hold repair put in 11,187, 35,703 and
+11,240 buffers, half or more of the cells that layout added. The clock reaches the registers
+some 270 ps (``izs_detrend``), 340 ps (``izs_boxcar``) and 355 ps (``izs_cand``) after the
+clock port, while the minimum input delay is 50 ps.
 
-``izs_tree1`` misses two checks. One slew limit is missed at WC, where the input ``B`` of
-``_240450_`` sees 321.1 ps against 320 ps, and the equivalence check of its routed netlist used
-up its 1,200 s budget and ended with no answer (exit 2), which counts as a failure. Routing,
-slack at both corners and the reset check pass. Its 80 delay-line macros set the core at
-599,006 um^2 for 40% utilization, which leaves 304,436 um^2 of rows for 21,509 um^2 of cells,
-and the clock tree reaches the registers 651 to 738 ps after the port. Hold repair after the
-clock tree stopped at its cap of 48,887 buffers with the path from ``scr_beam[5]`` to
-``u_desc.mem[4][78]`` still 637.6 ps short at WC, and the repair after global routing added
-21,322 buffers and met hold. The run was stopped by the machine's out-of-memory handler 6.7
-minutes into detailed routing, at 4.4 GB and 4,642 s after it started. Detailed routing was
-then started again from the saved global route with the same settings, and with the rest of the
-flow took 2,337 s at a peak of 5.4 GB. It left 25,498 violations after its first iteration, one
-after its sixth and none at its end. No run with other settings was made. The slew repair after
-global routing works to the 10% margin, and the pin ended 1.1 ps over the limit after
-extraction, so a larger slew margin for this unit is the first setting to try. The equivalence
-check was run twice more on the same routed netlist. With a 3,600 s budget it stopped after
-2,020 s with no answer, because it found no relation between the registers of the two designs
-and asked for the reset. With ``rst_n`` named as the reset it used up the budget after
-3,467 s, at a peak of 4.6 GB, again with no answer, because the reset leaves most registers
-unset, as in ``izs_ingest``.
-
-Every run on commit ``d241bcf`` that finished had no slew or load violation. ``izs_wdma`` took
-2,604 s of its 2,700 s limit on the loaded machine, and ``izs_regs`` 1,383 s. The unit test
-``sched_flow`` passed on the synthesized netlist of ``izs_sched`` (``make pd-netlist-test``,
-11 s).
-
-The top-level test ``top_pass0`` has not run to its end on a netlist. ``make pd-top-test-synth``
-synthesized the eleven units at 8 beams one after another in 24 minutes, at a peak of 1.2 GB,
-to 830,407 cells in all (``izs_cand`` 195,783, ``izs_boxcar`` 182,883 and ``izs_tree1`` 142,042
-the largest). The simulator built the whole netlist with the testbench and ran at a steady
-4.3 GB. The out-of-memory handler stopped the first run of ``make pd-top-test`` after 788 s, in
-which it had 3 minutes of CPU, while other jobs held the rest of the 24 GB. The test prints
-nothing before its end, so how far it came is not known. A second run with the same command
-and files grew to 8.3 GB after some 20 minutes and was stopped by the handler after 30 minutes,
-in which it had 14 minutes of CPU. The RTL form of ``top_pass0`` takes 94 s on this machine, and
-the time of the netlist form is still not known.
+The top-level test ``top_pass0`` has not run to its end on the netlists. ``make
+pd-top-test-synth`` synthesized the eleven units at 8 beams one after another in 24 minutes,
+at a peak of 1.2 GB, to 830,407 cells in all (``izs_cand`` 195,783, ``izs_boxcar`` 182,883 and
+``izs_tree1`` 142,042 the largest). The simulator built the whole netlist with the testbench,
+and the test prints nothing before its end, so how far a run came is not known. Four runs of
+``make pd-top-test`` were stopped by the out-of-memory handler while other jobs ran: after
+788 s at 4.3 GB, after 30 minutes at 8.3 GB, and on the netlists of commit ``15ddeb8``
+after 1,453 s at 8.3 GB and after 694 s at 8.5 GB (each with some 19 minutes or less of CPU).
+The first run of the netlists of ``15ddeb8`` failed at once, because the unit checkers, now in
+the testbench's file list, bind to nets inside the units, and the target now leaves them out.
+The RTL form of ``top_pass0`` takes 94 s on this machine. The run under Verilator is described
+in the section above. The RTL form, run in the simulator with the same seed, size and
+``+VERBOSE``, released its first job near cycle 680,800 and its second near cycle 733,700,
+where the netlist run under Verilator had released none by cycle 922,485. The netlist run
+therefore departs from the RTL before the first job, either in the netlist of a unit (two of
+them, ``izs_tree1`` and ``izs_ingest``, have no equivalence proof) or in the simulation of the
+netlists under Verilator's two-state models. This has not been diagnosed.
 
 Earlier settings of ``izs_tree2`` and ``izs_wdma`` were dropped on what the router showed:
 
@@ -374,30 +358,26 @@ Halo 10 um, utilization 30%, 0.5       -23.6    40.3    781.5     2.0  163,938
 Unmet items
 -----------
 
-- ``make pnr`` fails, on the items below.
-- ``izs_tree2`` has not been laid out on the present RTL. The run on commit ``d241bcf`` was
-  stopped by its 5,400 s limit in detailed routing on the loaded machine. The row in the table
-  meets every check but is of commit ``66b450f``, before the sub-bank select change, and its
-  detailed routing was run from a saved global route, not within one run of ``make pnr``.
-- ``izs_scrunch`` misses after two runs. The first has one slew violation at WC (324.9 ps
-  against 320 ps), the second, with the slew margin, misses hold at BC by 9.0 ps.
-- ``izs_tree1`` misses one slew limit at WC by 1.1 ps, and the equivalence check of its routed
-  netlist ended with no answer after 1,200 s, after 2,020 s of a 3,600 s budget, and after
-  3,600 s with the reset named. Its detailed routing was run from the
-  saved global route after the out-of-memory handler stopped the first run, so it has not
-  passed within one run of ``make pnr`` or within its 5,400 s limit, and no second run with
-  other settings was made.
-- ``izs_detrend``, ``izs_boxcar`` and ``izs_cand`` meet every check, each in one run of the
-  steps of ``make pnr`` on commit ``d241bcf``, but not inside one call of ``make pnr``.
-- The equivalence check of ``izs_ingest`` ends with no answer (exit 2), after 1,200 s on commit
-  ``66b450f`` and after 3,600 s with the reset named on commit ``d241bcf``.
-- The top-level test ``top_pass0`` has not run to its end on a netlist of ``izs_top``. The
-  units' netlists were synthesized, and the simulator built them with the testbench, but the
-  out-of-memory handler stopped both runs, at 4.3 and 8.3 GB, on the shared machine. The target
-  exists (``make pd-top-test-synth pd-top-test``), and ``make pnr`` fails while it has no pass.
+Each item below had two runs or more, and its best figure is given. ``make pnr`` fails on
+them.
+
+- ``izs_tree1`` misses one slew limit at WC by 1.1 ps (best of two runs, commit ``d241bcf``),
+  and the equivalence check of its routed netlist has given no answer in four runs of up to
+  3,600 s.
+- ``izs_tree2`` misses one slew limit at WC by 11.8 ps (best of two runs on its present RTL,
+  commit ``80369ca``). It met every check on commit ``66b450f``, before the sub-bank select
+  of its buffers.
+- The equivalence check of ``izs_ingest`` gives no answer (exit 2): after 1,200 s on commit
+  ``66b450f``, after 3,600 s with the reset named on commit ``d241bcf``, and after 3,185 s of 3,600 s with the reset named on the present RTL.
+- The top-level test ``top_pass0`` has not run to its end on the netlists of the units. Four
+  runs in the simulator were stopped by the out-of-memory handler at 4.3 to 8.5 GB, the longest
+  after 30 minutes, and one run under Verilator was stopped after 34 minutes at cycle 922,485,
+  before the testbench had seen a job released.
+- No block has passed inside one call of ``make pnr``. Each row of the table is one run of the
+  steps of ``make pnr`` for its block.
 - The whole of ``izs_top`` has not been laid out. It is far past 40,000 cells, and only the
   units above were taken through the layout.
 - The port delays count from the clock at the port, and the clock tree of a large unit adds
-  some 600 ps inside, so hold repair pads every input path of such a unit. Port delays on a
-  virtual clock that follows the tree would model a neighbouring unit better, and have not
+  some 400 to 700 ps inside, so hold repair pads every input path of such a unit. Port delays
+  on a virtual clock that follows the tree would model a neighbouring unit better, and have not
   been tried.

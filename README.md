@@ -84,11 +84,11 @@ inputs from elsewhere in `dv/tests/fixtures/`.
 Each figure names the make target that measured it. The targets of the requirements are
 quoted as they stand, and a missed one is also in the known issues. Figures marked with a
 commit were measured on the RTL of that commit. Commit `d241bcf` differs from this tree in the
-fetcher's late cold marks, the register fixes (the whole `BEAMS` word, the `FRAME_HI` capture)
-and ingest's arrival drop pulse. The carry fence (design review R24) came after the runs of this
-table. On it we repeated `rdma_basic` (same figures), `back_rate` (1,181.6 cycles per round),
-the rdma and sched proof tasks and their simulation forms, and none of `make perf`,
-`make accuracy`, `make coverage`, `make mutants` as a whole, `make synth` or the CI run.
+fetcher's late cold marks, the register fixes (the whole `BEAMS` word, the `FRAME_HI` capture),
+ingest's arrival drop pulse, and the four changes made since: the carry fence (design review
+R24), drop counting at arrival with runs of dropped slots kept below `BEAMS` (R25 to R27), and
+blocks kept closed after a removal (R28). `make perf` and `make accuracy` were not repeated on
+those changes. `make synth`, the layouts of the units they touch and the CI run were.
 
 | figure | target | requirement | measured |
 |---|---|---|---|
@@ -108,14 +108,15 @@ the rdma and sched proof tasks and their simulation forms, and none of `make per
 | mutants | `make mutants` | 30, at most 2 waived | 30 drawn, 28 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 186 s inside `.ci/run` |
 | line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.7% of lines and 99.2% of branches (97.7% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 83 of the test plan's 83 cover points met, in 4,567 s inside `.ci/run` |
 | CI run time | `.ci/run` | about half an hour | 76 minutes on a clean clone with an empty HOME (8 cores, other jobs running beside it): lint 22 s, test 1,256 s, elab 2 s, mutants 186 s and formal 853 s beside coverage 4,567 s, of which the coverage build of `tb_top` took 1,627 s |
-| full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | 993,825 cells, 240,324 registers, 1,364 macros, 2.90 mm^2; setup met with 62 ps to spare on the layout estimate; no RAM over 4,096 bits in flops |
-| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | on `d241bcf`: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_rdma`, `izs_sched` (8), `izs_wdma` (8), `izs_detrend`, `izs_boxcar` and `izs_cand` (8) meet every check, each in one run of the steps of `make pnr`; `izs_ingest` (8) meets every layout check but its equivalence check gave no answer in 3,600 s; `izs_tree1` (8, 261,368 cells) misses one slew limit by 1.1 ps at WC and its equivalence check gave no answer in three runs (up to 3,600 s, with and without the reset named); `izs_tree2` was stopped by its 5,400 s limit in detailed routing (on `66b450f` it met every check, +104.7/+39.0 ps at WC, +796.8/+10.3 ps at BC); `izs_scrunch` (`66b450f`) best run misses one slew limit by 4.9 ps; no top-level test has run to its end on the netlist |
+| full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | 994,545 cells, 240,932 registers, 1,364 macros, 2.90 mm^2; setup met with 26 ps to spare on the layout estimate; no RAM over 4,096 bits in flops |
+| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | on the present RTL of each unit, each in one run of the steps of `make pnr`: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_scrunch`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8) meet every check; `izs_ingest` (8) meets every layout check but its equivalence check gives no answer; `izs_tree1` (8) best of two runs misses one slew limit by 1.1 ps at WC, and its equivalence check gave no answer in four runs; `izs_tree2` best of two runs misses one slew limit by 11.8 ps at WC, and meets every other check; `top_pass0` has not run to its end on the netlists of the units (four runs in the simulator stopped for memory at 4.3 to 8.5 GB, one under Verilator stopped at the time limit) |
 
 ## Known issues
 
 Each line is a missed target, a failing test kept in the suite, a departure from the
 specification or the requirements, or a feature not yet built. This tree is not a release:
-`make pnr` does not pass.
+`make pnr` does not pass, the live-row count departs from the requirements (below), and
+`make perf` and `make accuracy` were not run on the present RTL.
 
 - Pulse recovery is 84.9% against 95% (`make accuracy`, 252 pulses, 32 of them scored on the
   RTL). All 28 width-1 pulses and 10 of 28 width-2 pulses are missed, 37 of the
@@ -140,22 +141,20 @@ specification or the requirements, or a feature not yet built. This tree is not 
 - A decimated level-1 tree takes 128 cycles back to back against about 96 in the plan,
   because rows arrive 8 per cycle. At 64 beams tree1 was 49.6% busy (`make perf`), so the budget
   holds.
-- `make pnr` does not pass, and no block has passed inside one call of it. `izs_tree2` was
-  stopped by its 5,400 s limit in detailed routing on the present RTL, on a machine loaded to
-  25 to 45 on 8 cores. `izs_tree1` misses one slew limit by 1.1 ps at WC, its equivalence check gave no answer in
-  three runs (up to 3,600 s, with and without the reset named), and its
-  detailed routing was restarted from the saved global route after the out-of-memory handler
-  stopped the first run; no second run with other settings was made. `izs_scrunch` misses after
-  two runs (one slew violation of 4.9 ps at WC, or a BC hold miss of 9.0 ps with the slew
-  margin). The equivalence check of `izs_ingest` gave no answer after 1,200 s and after
-  3,600 s with the reset named. The whole `izs_top` has not been laid out. See
-  `doc/physical.rst`.
+- `make pnr` does not pass. After two runs each on the present RTL, `izs_tree1` misses one slew
+  limit at WC by 1.1 ps and `izs_tree2` one by 11.8 ps, and the equivalence checks of the routed
+  `izs_tree1` and `izs_ingest` give no answer (four runs of up to 3,600 s for `izs_tree1`, three
+  for `izs_ingest`). No block has passed inside one call of `make pnr`, and the whole `izs_top`
+  has not been laid out. See `doc/physical.rst`.
 - No top-level test has run to its end on a netlist. `make pd-top-test` runs `top_pass0` on the
   units synthesized one by one at 8 beams (830,407 cells) under the RTL of `izs_top`, which
-  holds no logic of its own. The out-of-memory handler stopped both runs, at 4.3 and 8.3 GB, on
-  the shared machine. Under Verilator (`make pd-top-test-vl`) the same netlists build, and
-  one run was stopped after 34 minutes at cycle 922,485, with no job released yet
-  (`doc/physical.rst`).
+  holds no logic of its own. The out-of-memory handler stopped all four runs in the simulator,
+  at 4.3 to 8.5 GB after 11 to 30 minutes, each time while other jobs ran. Under Verilator
+  (`make pd-top-test-vl`) the same netlists build, and one run was stopped after 34 minutes at
+  cycle 922,485, past the input but before the testbench had seen a job released. The RTL form
+  of the same test (same seed and size) releases its first job near cycle 680,800, so the
+  netlist run departs from the RTL there, either in a unit's netlist or in its simulation
+  under Verilator's two-state models. This is not diagnosed (`doc/physical.rst`).
 - The live-row count of a record is the job's count from ingest (specification, Live rows of
   a job), not a per-trial count from the mask run through the level-1 tree as the
   requirements describe. The two differ only for trials whose dispersion sweep crosses a
@@ -192,6 +191,11 @@ specification or the requirements, or a feature not yet built. This tree is not 
   marked job before the mark (`top_kill_cold` marks it before any).
 - A killed job's detrend rounds that stored before the kill notice still write their carry
   records. The next job of that stream starts cold and does not use them.
+- A job's carry reads wait for the write responses of every carry write of the previous job of
+  its (beam, pass), and a tag whose job still owes that fence is not given to a new job. Where
+  the next job of a stream follows its predecessor directly in the back end (one beam and one
+  pass), it waits about one write latency at the job boundary. This was not measured: at 64
+  beams 63 jobs separate the two, and `make perf` was not repeated on the fence.
 - The scheduler tells the blocks of a buffer apart by block bits 3:2 and sheds a block whose
   buffer or overlap buffer was reopened before its DONE. Two bits are enough while the writer
   holds fewer than 16 undone blocks of a stream. This is asserted in simulation, and the
