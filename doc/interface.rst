@@ -433,7 +433,8 @@ the same cycle, and ``FRAME_HI`` returns the captured value, so the pair
      - long spectra (no TLAST on beat 48)
    * - 0x04C
      - ``CNT_BAD_BEAM``
-     - spectra with a beam number at or above ``BEAMS``
+     - spectra with a beam number at or above ``BEAMS`` that were not
+       dropped, and every spectrum at or above ``MAX_BEAMS``
    * - 0x050
      - ``CNT_MISSING``
      - dead-filled slots of beams missing from a frame (FIFO drops excluded)
@@ -599,7 +600,8 @@ STOP
 Spectra that arrive while not RUNNING or while STOPPING are accepted and
 discarded without counting. Spectra still queued in the input FIFO when
 STOP is written are discarded without counting, and their slots are not
-dead-filled.
+dead-filled. A dropped spectrum still waiting in a run of dropped slots
+was counted in ``CNT_DROPPED`` as it arrived.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~

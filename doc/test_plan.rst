@@ -279,8 +279,8 @@ FIFO is internal. A probe bound to ingest therefore counts a pulse that
 ingest raises within two cycles of the first beat of each spectrum it
 drops, and the testbench gives each pulse to the spectrum whose beats it
 falls in. The model then dead-fills that slot. The probe also counts the
-drop events, which for a run of dropped slots come only when the run is
-processed. More than one pulse for a spectrum, a drop event with no
+drop events that increment ``CNT_DROPPED``, which ingest raises from the
+same arrival pulse. More than one pulse for a spectrum, a drop event with no
 dropped spectrum waiting for it, or a total of events that differs from
 the model's count or from ``CNT_DROPPED`` fails the test.
 
