@@ -104,10 +104,10 @@ those changes. `make synth`, the layouts of the units they touch and the CI run 
 | level-2 cycles per tile | `make test` (`tree2_stream`) | about 5,120 plus fill | 5,136 compute, 5,656 tile period at full fill and drain rate |
 | reads in flight and fill rate | `make test` (`rdma_basic`) | 32 | 32 reads, 0.931 fill beats per cycle at 400-cycle latency |
 | back-end cycles per round of 1,024 samples | `make test` (`back_rate`) | none | 1,181.5 |
-| proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 853 s inside `.ci/run` |
-| mutants | `make mutants` | 30, at most 2 waived | 30 drawn, 28 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 186 s inside `.ci/run` |
-| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.7% of lines and 99.2% of branches (97.7% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 83 of the test plan's 83 cover points met, in 4,567 s inside `.ci/run` |
-| CI run time | `.ci/run` | about half an hour | 76 minutes on a clean clone with an empty HOME (8 cores, other jobs running beside it): lint 22 s, test 1,256 s, elab 2 s, mutants 186 s and formal 853 s beside coverage 4,567 s, of which the coverage build of `tb_top` took 1,627 s |
+| proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 746 s inside `.ci/run` |
+| mutants | `make mutants` | 30, at most 2 waived | 30 drawn, 28 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 167 s inside `.ci/run` |
+| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.8% of lines and 99.1% of branches (97.7% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 83 of the test plan's 83 cover points met, in 4,368 s inside `.ci/run` |
+| CI run time | `.ci/run` | about half an hour | 73 minutes (4,377 s) on a clean clone of this tree with an empty HOME (8 cores, layout and netlist runs beside it at first): lint 29 s, test 1,205 s (126 passed, 0 failed), elab 2 s, mutants 167 s and formal 746 s beside coverage 4,368 s, of which the coverage build of `tb_top` took 1,419 s |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | 994,545 cells, 240,932 registers, 1,364 macros, 2.90 mm^2; setup met with 26 ps to spare on the layout estimate; no RAM over 4,096 bits in flops |
 | layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | on the present RTL of each unit, each in one run of the steps of `make pnr`: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_scrunch`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8) meet every check; `izs_ingest` (8) meets every layout check but its equivalence check gives no answer; `izs_tree1` (8) best of two runs misses one slew limit by 1.1 ps at WC, and its equivalence check gave no answer in four runs; `izs_tree2` best of two runs misses one slew limit by 11.8 ps at WC, and meets every other check; `top_pass0` has not run to its end on the netlists of the units (four runs in the simulator stopped for memory at 4.3 to 8.5 GB, one under Verilator stopped at the time limit) |
 
@@ -211,10 +211,10 @@ specification or the requirements, or a feature not yet built. This tree is not 
   misleads.
 - Mutant M16 is waived on an argument from the code. An eqy run on a copy did not prove it,
   because the change is only to a reset value and eqy compares registers from any state.
-- `.ci/run` takes 76 minutes against the aim of about half an hour. Coverage decides its
-  length: the coverage build of `tb_top`, now at `-Os` and with every unit checker bound, took
-  1,627 s before any top-level test could start, and the 37 top-level tests then ran under
-  Verilator with coverage (19,588 s of CPU for the whole step). The run order, job count and
+- `.ci/run` takes 73 minutes against the aim of about half an hour. Coverage decides its
+  length: the coverage build of `tb_top`, at `-Os` and with every unit checker bound, took
+  1,419 s before any top-level test could start, and the top-level tests then ran under
+  Verilator with coverage (22,126 s of CPU for the whole step). The run order, job count and
   cache changes were estimated to bring the previous tree to 40 to 42 minutes, but the checkers,
   the new tests and the slower build outweighed them. See `dv/coverage/README.rst`.
 - The simulator restarts a long run from time 0 after an internal fault when the machine is
