@@ -108,6 +108,7 @@ module izs_tb_watch_engine (
     input logic [            1:0]   sh_pass,
     input logic [ `IZS_BLK_W-1:0]   sh_blk,
     input logic                     kill_valid,
+    input logic [             15:0] hk_mask,
     input logic                     rf_valid,
     input logic                     rf_last_tile,
     input logic                     cr_valid,
@@ -152,6 +153,7 @@ module izs_tb_watch_engine (
         kill_at.push_back(edge_count);
         if (reads_open != 0) kill_reads_open++;
       end
+      if (hk_mask !== 16'h0) hard_kill_at.push_back(edge_count);
       if (rf_valid === 1'b1) fill_at.push_back(edge_count);
       if (rf_valid === 1'b1 && rf_last_tile === 1'b1) last_fill_at.push_back(edge_count);
       if ((sh_valid === 1'b1 || kill_valid === 1'b1) && rf_valid === 1'b1 && rf_last_tile === 1'b1)
@@ -162,10 +164,14 @@ module izs_tb_watch_engine (
         if (wb_kind == `IZS_WB_OPEN) begin
           opened[wb_beam*4+wb_pass] = wb_blk;
           open_at.push_back(edge_count);
-        end else if (wb_wr_err === 1'b1) buffer_write_err++;
+        end else begin
+          if (wb_wr_err === 1'b1) buffer_write_err++;
+          done_ev.push_back('{edge_count, wb_beam * 4 + wb_pass, wb_blk});
+        end
       end
       if (jd_valid === 1'b1 && jd_ready === 1'b1) begin
         started[jd_beam*4+jd_pass] = jd_blk;
+        start_ev.push_back('{edge_count, jd_beam * 4 + jd_pass, jd_blk});
         if (jd_vstart != 0 && jd_flags[`IZS_FLAG_CFG_EDGE] && jd_vstart < `IZS_TPOS_W'(1024))
           start_prev_cfg++;
       end
@@ -224,6 +230,7 @@ bind izs_top izs_tb_watch_engine u_tb_watch_engine (
     .sh_pass(sh_pass),
     .sh_blk(sh_blk),
     .kill_valid(kill_valid),
+    .hk_mask(hk_mask),
     .rf_valid(rf_valid),
     .rf_last_tile(rf_last_tile),
     .cr_valid(cr_valid),

@@ -27,7 +27,17 @@ package izs_tb_watch_pkg;
   longint kill_at[$];
   longint last_fill_at[$];
   longint fill_at[$];
+  longint hard_kill_at[$];  // hard shed mask at the fetcher
   int engine_bound = 0;
+
+  // JOB EVENTS
+  typedef struct {
+    longint at;
+    int stream;  // beam * 4 + pass
+    int blk;
+  } job_event_t;
+  job_event_t done_ev[$];  // writer DONE events taken
+  job_event_t start_ev[$];  // job descriptors taken
 
   // MEETINGS AND EVENTS AT THE ENGINE
   int hard_shed_queued = 0;
@@ -51,5 +61,8 @@ package izs_tb_watch_pkg;
     kill_at.delete();
     last_fill_at.delete();
     fill_at.delete();
+    hard_kill_at.delete();
+    done_ev.delete();
+    start_ev.delete();
   endfunction
 endpackage
