@@ -193,8 +193,17 @@ added rows R21 to R28.
      - serious
      - None was needed in the RTL, which hard-sheds at an open taken while
        STOPPING as at any other time. The STOP paragraph of the specification
-       now says so.
-     - ``sched_stop_open``, ``top_stop_open`` (job 0 is shed and counted by a SHED summary during the drain)
+       now says so. Job 0 itself never meets the OPEN of block 4, because
+       the OPEN of block 3 reopens its overlap slot and sheds it, so the
+       test holds a read of job 1, which reads slot 0 as its overlap. The
+       fetcher's kill mask follows the open by one cycle. The back end's
+       kill notice waits until the fetcher has taken the tile command on
+       offer, here when the held read returns, and the specification now
+       says so too.
+     - ``sched_stop_open``, ``top_stop_open`` (job 1 must be shed at the
+       OPEN of block 4, the fetcher's kill mask must come within two cycles
+       of it, no read of slot 0 may be issued before the kill notice, and a
+       SHED summary counts job 1 during the drain)
    * - R22
      - The output is held from boundary n, released at STOP, and STOP comes
        just before boundary n + 1. The soft shed lets 11,008 tiles queue, so

@@ -660,12 +660,17 @@ Where requests meet
    * - Hard shed and a tile of the job half fetched
      - The shed takes effect in the fetcher before it accepts any further
        tile command of the job, at most two cycles after the writer's
-       open event is taken. From then on no read of the job is issued,
-       beats of its reads still outstanding are replaced by zeros, and
-       the rest of its tiles fill with zeros. No data of a shed job read
-       after that point reaches a record, a carry record or another
-       job's tile. The tile command on offer at the shed is still
-       accepted, because a command is never withdrawn.
+       open event is taken. From then on the fetcher queues no read of
+       the job, beats of its reads still outstanding are replaced by
+       zeros, and the rest of its tiles fill with zeros. At most two
+       reads queued before the shed can still be presented on the read
+       address channel, and their beats are replaced by zeros too. No
+       data of a shed job read after that point reaches a record, a
+       carry record or another job's tile. The tile command on offer at
+       the shed is still accepted, because a command is never withdrawn.
+       The back end is told of the kill only after that command has been
+       accepted, which can be long after the shed when the fetcher waits
+       for a read of the tile in progress.
    * - Hard shed of a running job whose next job of that (beam, pass) has
        started
      - The next job starts cold all the same. Its carry reads issued before

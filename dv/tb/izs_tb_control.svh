@@ -91,7 +91,7 @@
           reopen_hold_from = 4 * Block - 40;
           allow_shed = 1;
         end
-        // a read of job 0 held across the OPEN of block 4, which follows STOP
+        // a read of job 1 held across the OPEN of block 4, which follows STOP
         "stop_open": begin
           beams = 1;
           pass_en = 4'b0001;
@@ -413,14 +413,18 @@
     endfunction
 
     // STOP IN THE FIRST FRAME OF A BLOCK
-    // A read of job 0's tile 10 is held in memory, so job 0 still has tiles to read from slot 0
-    // when block 4 opens there. STOP follows the first beat of frame 4,096 by about 100 cycles,
-    // while that spectrum is still in tree1, so the writer's OPEN of block 4 comes after STOP.
-    // Job 0 may be shed at that OPEN or searched on block 0 alone, and either way its records
-    // match the model and its block is accounted for.
+    // A read of job 1's tile 10 is held in memory, so job 1 still holds slot 0 as its overlap
+    // when block 4 opens there. Job 0 cannot be used, because the OPEN of block 3 reopens its
+    // own overlap slot and sheds it. STOP follows the first beat of frame 4,096 by about 100
+    // cycles, while that spectrum is still in tree1, so the writer's OPEN of block 4 comes after
+    // STOP. That OPEN sheds job 1, and the fetcher's kill mask must follow it within two cycles.
+    // The back end's kill notice waits until the fetcher takes the tile command on offer, which
+    // is only after the held read returns, and no read of slot 0 may leave before the notice.
     localparam int OpenStopDelay = 100;  // edges from the first beat of frame 4,096 to STOP
     localparam int OpenStopWindow = 200;
     localparam int OpenRelease = 50_000;  // cycles the read stays held after STOP
+    localparam int HardShedBound = 2;  // edges from a taken OPEN to the fetcher's kill mask
+    localparam int OpenJob = 1;
 
     int open_hold = -1;
     longint open_hold_frame = -1;
@@ -433,13 +437,13 @@
       forever begin
         @(posedge sif.clk);
         if (aif.arvalid === 1 && aif.arready === 1 && aif.araddr >= lo && aif.araddr < lo + (40'd1 << 21))
-          slot0_read_at.push_back(izs_tb_watch_pkg::now);
+          slot0_read_at.push_back(izs_tb_watch_pkg::now + 1);
       end
     endtask
 
     task stop_open_test();
       byte unsigned data[Channels];
-      open_hold = add_hold(0, 10);
+      open_hold = add_hold(OpenJob, 10);
       fork
         hold_reads();
         begin
@@ -494,10 +498,12 @@
       longint stop_edge = first_stop_edge();
       longint opens[$] = izs_tb_watch_pkg::open_at;
       longint kills[$] = izs_tb_watch_pkg::kill_at;
+      longint hard_kills[$] = izs_tb_watch_pkg::hard_kill_at;
+      longint hard_kills_after[$];
       longint last_open = opens.size() > 0 ? opens[$] : -1;
       int kills_before = 0;
       int kills_after = 0;
-      izs_job job = model.find_job(0, 0, 0);
+      izs_job job = model.find_job(0, 0, OpenJob);
       string fate = "not released";
       string firsts = "";
       foreach (kills[i])
@@ -507,29 +513,42 @@
       $display("  read of tile 10 held from frame %0d (edge %0d), STOP on edge %0d, last OPEN on edge %0d",
                open_hold_frame, open_hold_edge, stop_edge, last_open);
       if (sb.shed_first.exists(0)) foreach (sb.shed_first[0][n]) firsts = {firsts, $sformatf(" %0d", sb.shed_first[0][n])};
-      $display("  kills %0d before STOP and %0d after it (last on edge %0d), job 0 %s", kills_before, kills_after,
-               kills.size() > 0 ? kills[$] : -1, fate);
+      $display("  kills %0d before STOP and %0d after it (last on edge %0d), job %0d %s", kills_before, kills_after,
+               kills.size() > 0 ? kills[$] : -1, OpenJob, fate);
       $display("  SHED summaries %0d counting %0d blocks, first blocks:%s", sb.shed_summaries, sb.shed_total, firsts);
-      // Measured only. The specification gives the kill two cycles after the OPEN in its
-      // hard-shed rule, but says nothing is shed while STOPPING.
-      if (kills_after > 0) begin
+      // HARD SHED AT THE FETCHER
+      // Every read of tile 10 was issued long before the OPEN, and no other job can start while
+      // job 1's command is on offer, so any read of slot 0 up to the notice would be job 1's.
+      foreach (hard_kills[i]) if (hard_kills[i] > stop_edge) hard_kills_after.push_back(hard_kills[i]);
+      if (hard_kills_after.size() != 1)
+        fail($sformatf("%0d hard sheds reached the fetcher after STOP, one expected", hard_kills_after.size()));
+      else if (hard_kills_after[0] <= last_open || hard_kills_after[0] > last_open + HardShedBound)
+        fail($sformatf("the fetcher's kill mask came %0d edges after the OPEN of block 4, bound %0d",
+                       hard_kills_after[0] - last_open, HardShedBound));
+      if (kills_after != 1) fail($sformatf("%0d kill notices after STOP, one expected", kills_after));
+      else begin
         longint fills[$] = izs_tb_watch_pkg::fill_at;
         int reads_between = 0;
         int fills_between = 0;
-        foreach (slot0_read_at[i]) if (slot0_read_at[i] > last_open + 2 && slot0_read_at[i] <= kills[$]) reads_between++;
-        foreach (fills[i]) if (fills[i] > last_open + 2 && fills[i] <= kills[$]) fills_between++;
-        $display("  kill %0d edges after the OPEN of block 4, with %0d reads of slot 0 and %0d tile fills between",
-                 kills[$] - last_open, reads_between, fills_between);
+        foreach (slot0_read_at[i]) if (slot0_read_at[i] > last_open && slot0_read_at[i] <= kills[$]) reads_between++;
+        foreach (fills[i]) if (fills[i] > last_open && fills[i] <= kills[$]) fills_between++;
+        $display("  kill mask %0d edges and kill notice %0d edges after the OPEN of block 4, with %0d reads of slot 0 and %0d tile fills between",
+                 hard_kills_after.size() > 0 ? hard_kills_after[0] - last_open : -1, kills[$] - last_open,
+                 reads_between, fills_between);
+        if (reads_between > 0)
+          fail($sformatf("%0d reads of slot 0 between the OPEN of block 4 and the kill notice", reads_between));
       end
-      if (open_hold_frame < 0) fail("the read of job 0's tile 10 was never held");
+      if (fate != "shed") fail($sformatf("job %0d %s, the OPEN of block 4 must shed it", OpenJob, fate));
+      if (open_hold_frame < 0) fail($sformatf("the read of job %0d's tile 10 was never held", OpenJob));
       if (stop_edge < 0) fail("no STOP accepted");
       if (marked_beat_at < 0 || stop_at - marked_beat_at < 0 || stop_at - marked_beat_at >= OpenStopWindow)
         fail($sformatf("STOP %0d edges after the first beat of frame %0d", stop_at - marked_beat_at, 4 * Block));
       if (open_frame_lo != 4 * Block + 1)
         fail($sformatf("FRAME_LO %0d after STOP, frame %0d not begun before it", open_frame_lo, 4 * Block));
       if (last_open <= stop_edge) fail("the OPEN of block 4 came before STOP");
-      if (kills_before > 0) fail($sformatf("%0d kills before STOP, job 0 was not running at the OPEN of block 4",
-                                           kills_before));
+      if (kills_before > 0 || hard_kills.size() > hard_kills_after.size())
+        fail($sformatf("%0d kills before STOP, job %0d was not running at the OPEN of block 4", kills_before,
+                       OpenJob));
     endfunction
 
     // STRAY BEAM INSIDE A RUN OF DROPPED SLOTS
