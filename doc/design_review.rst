@@ -213,8 +213,11 @@ added rows R21 to R28.
      - None in the design. The specification keeps 1.5 periods when no job of
        an earlier boundary is queued at STOP (1.40 to 1.42 periods at most)
        and gives 2 periods after a backlog.
-     - ``top_stop_frame`` (drain with no backlog); the backlog case is not
-       tested
+     - ``top_stop_frame`` (drain with no backlog), ``top_drain_backlog``
+       (one beam in passes 0 and 1, the output held from boundary 2 and
+       released at STOP just before boundary 3, with tiles of earlier jobs
+       still to read at STOP). At this size the drain is far inside the
+       bound, and the case at 64 beams is not run
    * - R23
      - Write responses are held from the last burst of block 1 until the
        writer has reopened slot 0 for block 4. The DONE of block 1 matches

@@ -48,6 +48,7 @@
       if (test inside {"stop_open", "drop_stray"}) return 1;
       if (drop_run_test()) return 1;
       if (test inside {"carry_hold"}) return 1;
+      if (drain_test()) return 1;
       return test inside {"desc_loss", "stop_frame", "stop_shed", "stop_held", "kill_half", "bresp_hold",
                           "carry_err_late"};
     endfunction
@@ -231,6 +232,7 @@
         "carry_err_late": carry_err_late_test();
         "drop_stop", "drop_beams", "reopen", "commit_frame0": drop_run_traffic();
         "carry_hold": carry_hold_test();
+        "drain_backlog": drain_backlog_test();
         default: traffic(frames);
       endcase
     endtask
@@ -408,6 +410,7 @@
         "carry_err_late": carry_err_late_checks();
         "drop_stop", "drop_beams", "reopen", "commit_frame0": drop_run_checks();
         "carry_hold": carry_hold_checks();
+        "drain_backlog": drain_backlog_checks();
         default: ;
       endcase
     endfunction

@@ -829,6 +829,7 @@ package izs_tb_pkg;
         "bresp_hold", "carry_err_late": configure_control();
         "drop_stop", "drop_beams", "reopen", "commit_frame0": configure_control();
         "carry_hold": configure_control();
+        "drain_backlog": configure_drain();
         default: if (!cover_configure()) fail($sformatf("unknown test %s", test));
       endcase
       mem.latency = 300 + $urandom_range(0, 200);
@@ -1430,6 +1431,7 @@ package izs_tb_pkg;
 
     `include "izs_tb_control.svh"
     `include "izs_tb_cover_tests.svh"
+    `include "izs_tb_drain_tests.svh"
   endclass
 
 endpackage

@@ -62,3 +62,6 @@ $(eval $(call sim_test,top_commit_frame0,$(TB_F),tb_top,+TEST=commit_frame0 $(TO
 # Carry write responses held across job changes, with carry write errors
 TESTS += top_carry_hold
 $(eval $(call sim_test,top_carry_hold,$(TB_F),tb_top,+TEST=carry_hold $(TOP_START)))
+# STOP drain after a backlog held at the output
+TESTS += top_drain_backlog
+$(eval $(call sim_test,top_drain_backlog,$(TB_F),tb_top,+TEST=drain_backlog $(TOP_START)))
