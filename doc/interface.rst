@@ -411,9 +411,14 @@ STATUS bits:
 
 The frame count is the number of frames ingest has begun since the last
 RUN, in ingest's processing order (see Frames). RUN sets it to zero, and it
-holds its value after STOP. A read of ``FRAME_LO`` captures bits 47:32 in
-the same cycle, and ``FRAME_HI`` returns the captured value, so the pair
-``FRAME_LO`` then ``FRAME_HI`` is consistent.
+holds its value after STOP. The slot of a dropped spectrum takes part in
+framing when ingest processes it, and spectra or slots that STOP discards
+begin no frame. After a long stall of the memory write channel the count
+therefore lags the frames sent until ingest has worked off its run of
+dropped slots, and a STOP in that time leaves it short for good. A read of
+``FRAME_LO`` captures bits 47:32 in the same cycle, and ``FRAME_HI``
+returns the captured value, so the pair ``FRAME_LO`` then ``FRAME_HI`` is
+consistent.
 
 .. list-table:: Counters
    :header-rows: 1

@@ -652,6 +652,7 @@
     int bresp_queued = 0;  // write responses waiting at the release
     int bresp_slot0 = 0;  // of them, bursts into slot 0
     int bresp_lost = 0;
+    bit [31:0] bresp_frame_lo = 0;
 
     // Holds the newest burst into slot 1 from frame 2,048 on and lets the one held before it
     // go, so that at the end only the response of block 1's last burst is held.
@@ -717,6 +718,13 @@
         if (lost != 0) bresp_lost++;
         model.spectrum(0, SpecBeats, data, lost != 0);
       end
+
+      // With one beam every spectrum begins a frame, a dropped one through its slot in the run.
+      // Ingest works the run off after the release, and STOP would discard what is left of it.
+      for (int n = 0; n < 200 && bresp_frame_lo != frames; n++) begin
+        repeat (1000) @(posedge sif.clk);
+        reg_read(16'h0030, bresp_frame_lo);
+      end
     endtask
 
     function void bresp_hold_checks();
@@ -733,6 +741,8 @@
       // opens of blocks 0, 1 and 4
       if (bresp_opens < 3) fail("block 4 had not opened when the response was released");
       if (bresp_slot0 == 0) fail("no write into slot 0 waited for its response at the release");
+      $display("  FRAME_LO %0d before STOP, %0d frames sent", bresp_frame_lo, frames);
+      if (bresp_frame_lo != frames) fail($sformatf("FRAME_LO %0d, %0d frames sent", bresp_frame_lo, frames));
     endfunction
 
     // CARRY WRITE ERROR AFTER THE NEXT JOB STARTED
