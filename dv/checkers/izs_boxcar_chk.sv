@@ -27,22 +27,34 @@ module izs_boxcar_chk (
       bx_valid && !bx_ready |=> bx_valid && $stable(
       bx_payload
   ))
-  else $error("%m: event sample changed while stalled");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: event sample changed while stalled");
+  end
 
   assert_cw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       cw_valid && !cw_ready |=> cw_valid && $stable(
       cw_payload
   ))
-  else $error("%m: carry write beat changed while stalled");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: carry write beat changed while stalled");
+  end
 
   assert_cw_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !cw_valid)
-  else $error("%m: carry write offered with rst_n low");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: carry write offered with rst_n low");
+  end
 
   assert_cw_last :
   assert property (@(posedge clk) disable iff (!rst_n) cw_valid |-> cw_last == (cw_beat == 3'd7))
-  else $error("%m: carry write last flag off beat 7");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: carry write last flag off beat 7");
+  end
 
   logic [2:0] next_beat;
 
@@ -53,17 +65,26 @@ module izs_boxcar_chk (
 
   assert_cw_beat_step :
   assert property (@(posedge clk) disable iff (!rst_n) cw_valid |-> cw_beat == next_beat)
-  else $error("%m: carry write beats out of order");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: carry write beats out of order");
+  end
 
   // DIVIDER AND QUEUE
   assert_div_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) div_valid == {`IZS_LANES{red_valid}})
-  else $error("%m: divider results out of step with their control");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: divider results out of step with their control");
+  end
 
   // The credit count keeps the event queue from ever refusing a push.
   assert_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> push_ready)
-  else $error("%m: event queue overflow");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: event queue overflow");
+  end
 
   cover_bx_stall :
   cover property (@(posedge clk) disable iff (!rst_n) bx_valid && !bx_ready);

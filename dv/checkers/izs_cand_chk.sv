@@ -35,25 +35,40 @@ module izs_cand_chk (
   ) && $stable(
       tlast
   ))
-  else $error("%m: record changed while stalled");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: record changed while stalled");
+  end
 
   assert_last_on_summary :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> tlast == summary)
-  else $error("%m: TLAST off a summary record");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: TLAST off a summary record");
+  end
 
   // RESET
   // No disable iff here, because these rules hold during reset.
   assert_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !tvalid)
-  else $error("%m: TVALID high with rst_n low");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: TVALID high with rst_n low");
+  end
 
   assert_no_completion_in_reset :
   assert property (@(posedge clk) !rst_n |-> !jc_valid)
-  else $error("%m: job completion with rst_n low");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: job completion with rst_n low");
+  end
 
   assert_idle_after_reset :
   assert property (@(posedge clk) !rst_n |=> !tvalid)
-  else $error("%m: TVALID high in the first cycle after reset");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: TVALID high in the first cycle after reset");
+  end
 
   // RECORD GROUPS
   int unsigned group_count;
@@ -73,16 +88,25 @@ module izs_cand_chk (
   assert_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       handshake && !summary |-> group_count < `IZS_CAND_CAP)
-  else $error("%m: more than %0d candidate records in a job", `IZS_CAND_CAP);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: more than %0d candidate records in a job", `IZS_CAND_CAP);
+  end
 
   assert_shed_alone :
   assert property (@(posedge clk) disable iff (!rst_n) handshake && shed |-> group_count == 0)
-  else $error("%m: shed summary inside a record group");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: shed summary inside a record group");
+  end
 
   assert_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       handshake && summary && !shed |-> tdata[`IZS_REC_COUNT] == group_count)
-  else $error("%m: summary count %0d, records %0d", tdata[`IZS_REC_COUNT], group_count);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: summary count %0d, records %0d", tdata[`IZS_REC_COUNT], group_count);
+  end
 
   // Within a group, S/N never rises and equal S/N never goes back to a lower trial.
   assert_beats_order :
@@ -90,18 +114,27 @@ module izs_cand_chk (
       handshake && !summary && group_count != 0 |->
       tdata[`IZS_REC_SNR] < prev_snr ||
       (tdata[`IZS_REC_SNR] == prev_snr && tdata[`IZS_REC_TRIAL] >= prev_trial))
-  else $error("%m: records out of order");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: records out of order");
+  end
 
   // JOB HAND-OVER
   // The job state is loaded at job start, so reset values of the job registers never reach a summary.
   assert_hand_over_active :
   assert property (@(posedge clk) disable iff (!rst_n) hand_over |-> job_active)
-  else $error("%m: summary handed over without a running job");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: summary handed over without a running job");
+  end
 
   // PEAK DRAIN
   assert_step_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n) step |-> &lane_conf_empty)
-  else $error("%m: lanes stepped with confirmed peaks pending");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: lanes stepped with confirmed peaks pending");
+  end
 
   // KILLED JOBS
   // A kill names a tag until that job's end, so no record or job summary of the tag leaves
@@ -122,7 +155,10 @@ module izs_cand_chk (
 
   assert_killed_silent :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && !shed |-> !killed[out_tag])
-  else $error("%m: record of killed tag %0d on the output", out_tag);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: record of killed tag %0d on the output", out_tag);
+  end
 
   cover_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tready);
@@ -189,7 +225,10 @@ module izs_kill_store_chk (
 
   assert_killed_store_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) dt_cw_valid && store_killed |-> dt_cw_drop)
-  else $error("%m: carry write of killed tag %0d not dropped", job_tag);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: carry write of killed tag %0d not dropped", job_tag);
+  end
 
 endmodule
 

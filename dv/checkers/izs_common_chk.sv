@@ -21,15 +21,24 @@ module izs_fifo_chk #(
   // LEVEL BOUNDS
   assert_level_max :
   assert property (@(posedge clk) disable iff (!rst_n) level <= DEPTH)
-  else $error("%m: level %0d above depth %0d", level, DEPTH);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: level %0d above depth %0d", level, DEPTH);
+  end
 
   assert_no_push_full :
   assert property (@(posedge clk) disable iff (!rst_n) level == DEPTH |-> !s_ready)
-  else $error("%m: ready while full");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: ready while full");
+  end
 
   assert_no_pop_empty :
   assert property (@(posedge clk) disable iff (!rst_n) level == 0 |-> !m_valid)
-  else $error("%m: valid while empty");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: valid while empty");
+  end
 
   assert_level_step :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -41,7 +50,10 @@ module izs_fifo_chk #(
   ) - $past(
       pop
   ))
-  else $error("%m: level does not follow pushes and pops");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: level does not follow pushes and pops");
+  end
 
   // HANDSHAKES
   assert_output_stable :
@@ -49,14 +61,20 @@ module izs_fifo_chk #(
       m_valid && !m_ready |=> m_valid && m_data == $past(
       m_data
   ))
-  else $error("%m: output changed while stalled");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: output changed while stalled");
+  end
 
   assert_input_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_valid && !s_ready |=> s_valid && s_data == $past(
       s_data
   ))
-  else $error("%m: producer changed a stalled input");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: producer changed a stalled input");
+  end
 
 endmodule
 
@@ -86,15 +104,24 @@ module izs_skid_chk #(
 
   assert_held_max :
   assert property (@(posedge clk) disable iff (!rst_n) held <= 2)
-  else $error("%m: more than two entries held");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: more than two entries held");
+  end
 
   assert_no_push_full :
   assert property (@(posedge clk) disable iff (!rst_n) held == 2 |-> !s_ready)
-  else $error("%m: ready while full");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: ready while full");
+  end
 
   assert_no_pop_empty :
   assert property (@(posedge clk) disable iff (!rst_n) held == 0 |-> !m_valid)
-  else $error("%m: valid while empty");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: valid while empty");
+  end
 
   // HANDSHAKES
   assert_output_stable :
@@ -102,14 +129,20 @@ module izs_skid_chk #(
       m_valid && !m_ready |=> m_valid && m_data == $past(
       m_data
   ))
-  else $error("%m: output changed while stalled");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: output changed while stalled");
+  end
 
   assert_input_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_valid && !s_ready |=> s_valid && s_data == $past(
       s_data
   ))
-  else $error("%m: producer changed a stalled input");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: producer changed a stalled input");
+  end
 
 endmodule
 
@@ -172,16 +205,25 @@ module izs_fifo_ram_chk #(
   // STORAGE ACCOUNTING
   assert_out_bound :
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= 8)
-  else $error("%m: output buffer holds %0d words", out_count);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: output buffer holds %0d words", out_count);
+  end
 
   assert_lines_bound :
   assert property (@(posedge clk) disable iff (!rst_n) lines <= DEPTH / 2)
-  else $error("%m: array holds %0d lines", lines);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: array holds %0d lines", lines);
+  end
 
   assert_words_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
       level == out_count + 2 * flight + 2 * lines + 2 * pend_valid + gather_valid)
-  else $error("%m: level %0d differs from the words held", level);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: level %0d differs from the words held", level);
+  end
 
 endmodule
 

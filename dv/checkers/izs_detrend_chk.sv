@@ -45,40 +45,61 @@ module izs_detrend_chk (
       dt_valid && !dt_ready |=> dt_valid && $stable(
       dt_payload
   ))
-  else $error("%m: detrended sample changed while stalled");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: detrended sample changed while stalled");
+  end
 
   assert_dt_cr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       dt_cr_valid && !dt_cr_ready |=> dt_cr_valid && $stable(
       dt_cr_payload
   ))
-  else $error("%m: carry load beat changed while stalled");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: carry load beat changed while stalled");
+  end
 
   assert_dt_cw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       dt_cw_valid && !dt_cw_ready |=> dt_cw_valid && $stable(
       dt_cw_payload
   ))
-  else $error("%m: carry store beat changed while stalled");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: carry store beat changed while stalled");
+  end
 
   assert_dt_jd_held :
   assert property (@(posedge clk) disable iff (!rst_n) dt_jd_valid && !dt_jd_ready |=> dt_jd_valid)
-  else $error("%m: job descriptor withdrawn");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: job descriptor withdrawn");
+  end
 
   // SEQUENCING
   assert_accept_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) l2_valid && l2_ready |-> state_reg == ST_RUN)
-  else $error("%m: sample accepted outside a round");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: sample accepted outside a round");
+  end
 
   assert_record_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       cr_own |-> cr_tile == round_tile_reg && cr_trial == {round_index_reg, load_lane_reg})
-  else $error("%m: carry record out of order (tile %0d trial %0d)", cr_tile, cr_trial);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: carry record out of order (tile %0d trial %0d)", cr_tile, cr_trial);
+  end
 
   // Every lane leaves the pipeline together with the shared control.
   assert_lanes_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) lane_live == {`IZS_LANES{dt_valid}})
-  else $error("%m: lane pipelines out of step");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: lane pipelines out of step");
+  end
 
   cover_stall :
   cover property (@(posedge clk) disable iff (!rst_n) dt_valid && !dt_ready);
@@ -93,10 +114,18 @@ module izs_detrend_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     dt_end_valid && !dt_end_ready |=> dt_end_valid && $stable(
       dt_end_tag
-  ));
+  ))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: job end changed while stalled");
+  end
 
   assert_end_before_next :
-  assert property (@(posedge clk) disable iff (!rst_n) dt_end_valid |-> !dt_jd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) dt_end_valid |-> !dt_jd_valid)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: job descriptor on offer beside a job end");
+  end
 
 endmodule
 

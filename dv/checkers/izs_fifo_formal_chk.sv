@@ -62,45 +62,67 @@ module izs_fifo_formal_chk #(
   // LEVEL
   a_level_bound :
   assert property (@(posedge clk) disable iff (!rst_n) held <= Slots)
-  else $error("%m: %0d words held, capacity %0d", held, Slots);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: %0d words held, capacity %0d", held, Slots);
+  end
 
   a_level_match :
   assert property (@(posedge clk) disable iff (!rst_n) KIND == 2 || level == LEVEL_W'(held))
-  else $error("%m: level %0d, %0d words held", level, held);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: level %0d, %0d words held", level, held);
+  end
 
   a_ready_unless_full :
   assert property (@(posedge clk) disable iff (!rst_n) s_ready == (held != Slots))
-  else $error("%m: ready %0b with %0d of %0d words held", s_ready, held, Slots);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: ready %0b with %0d of %0d words held", s_ready, held, Slots);
+  end
 
   a_valid_only_held :
   assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> held != 0)
-  else $error("%m: valid while empty");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: valid while empty");
+  end
 
   // ORDER
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_data == ring[rd_index])
-  else $error("%m: output word %h, expected %h", m_data, ring[rd_index]);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: output word %h, expected %h", m_data, ring[rd_index]);
+  end
 
   a_output_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_valid && !m_ready |=> m_valid && m_data == $past(
       m_data
   ))
-  else $error("%m: output changed while stalled");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: output changed while stalled");
+  end
 
   // PROGRESS
   a_latency_bound :
   assert property (@(posedge clk) disable iff (!rst_n) starved |-> starved_run < LATENCY)
-  else
-    $error(
-        "%m: %0d words held without valid for %0d cycles", $sampled(held), $sampled(starved_run) + 1
-    );
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: %0d words held without valid for %0d cycles", $sampled(held),
+           $sampled(starved_run) + 1);
+  end
 
   generate
     if (FILL > 0) begin : g_full_rate
       a_full_rate :
       assert property (@(posedge clk) disable iff (!rst_n) offered [* FILL] |-> push && pop)
-      else $error("%m: push %0b pop %0b after %0d offered cycles", push, pop, FILL);
+      else begin
+        izs_check_pkg::failures++;
+        $error("%m: push %0b pop %0b after %0d offered cycles", push, pop, FILL);
+      end
     end
   endgenerate
 

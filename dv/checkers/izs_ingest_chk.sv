@@ -45,15 +45,27 @@ module izs_ingest_chk #(
 
   // HANDSHAKE
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_spec_tready);
+  assert property (@(posedge clk) !rst_n |-> !s_axis_spec_tready)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: TREADY high with rst_n low");
+  end
   a_ready_out_of_reset :
-  assert property (@(posedge clk) rst_n |-> s_axis_spec_tready);
+  assert property (@(posedge clk) rst_n |-> s_axis_spec_tready)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: TREADY low outside reset");
+  end
   a_stable :
   assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_ready |=> ing_valid &&
       $stable(
       {ing_beam, ing_sample, ing_beat, ing_last, ing_rows, ing_live, ing_start, ing_start_cfg, ing_close,
                ing_close_pass, ing_snr_thr, ing_pass_en, ing_dec_sum, ing_live_count}
-  ));
+  ))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: row beat changed while stalled");
+  end
 
   // SPECTRUM SHAPE
   logic [6:0] next_beat_reg;
@@ -89,61 +101,129 @@ module izs_ingest_chk #(
 
   a_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_close |->
-      ing_beat == next_beat_reg);
+      ing_beat == next_beat_reg)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: row beat %0d out of order", ing_beat);
+  end
   a_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_close |->
-      ing_last == (ing_beat == 7'd127));
+      ing_last == (ing_beat == 7'd127))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: last flag off beat 127");
+  end
   a_close_between_spectra :
   assert property (@(posedge clk) disable iff (!rst_n) ing_valid && ing_close |->
-      next_beat_reg == 7'd0 && ing_last && ing_beat == 7'd0 && ing_close_pass != 4'h0);
+      next_beat_reg == 7'd0 && ing_last && ing_beat == 7'd0 && ing_close_pass != 4'h0)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: close token inside a spectrum");
+  end
   a_close_empty :
   assert property (@(posedge clk) disable iff (!rst_n) ing_valid && ing_close |->
-      ing_rows == '0 && ing_live == '0);
+      ing_rows == '0 && ing_live == '0)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: close token with rows");
+  end
   a_spectrum_constant :
   assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_close && ing_beat != 0
       |-> ing_beam == beam_reg && ing_start == start_reg && ing_start_cfg == start_cfg_reg &&
-      ing_live_count == count_reg);
+      ing_live_count == count_reg)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: beats of one spectrum disagree on beam, starts or live count");
+  end
   a_start_cfg_flagged :
   assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_close |->
-      (ing_start_cfg & ~ing_start) == 4'h0);
+      (ing_start_cfg & ~ing_start) == 4'h0)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: configuration start without a data start");
+  end
   a_dead_rows_zero :
   assert property (@(posedge clk) disable iff (!rst_n) ing_valid && !ing_close |->
-      (ing_rows[9:0] == 0 || ing_live[0]) && (ing_rows[79:70] == 0 || ing_live[7]));
+      (ing_rows[9:0] == 0 || ing_live[0]) && (ing_rows[79:70] == 0 || ing_live[7]))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: a dead row carries a value");
+  end
   // one full close per beam between RUN and the next STOP or removal
   a_one_close :
   assert property (@(posedge clk) disable iff (!rst_n) ing_valid && ing_ready && ing_close &&
-      ing_close_pass == 4'hF |-> !closed_reg[ing_beam]);
+      ing_close_pass == 4'hF |-> !closed_reg[ing_beam])
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: second full close of beam %0d", ing_beam);
+  end
 
   // BOUNDARY
   a_boundary_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_boundary |=> !ing_boundary);
+  assert property (@(posedge clk) disable iff (!rst_n) ing_boundary |=> !ing_boundary)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: boundary held for two cycles");
+  end
 
   // DESCRIPTOR ORDER
   // Nothing enters the order without room, so a spectrum is lost only through the run.
   a_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_s_valid |-> desc_s_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_s_valid |-> desc_s_ready)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: descriptor offered to a full order");
+  end
   a_order_one_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(desc_push && run_flush));
+  assert property (@(posedge clk) disable iff (!rst_n) !(desc_push && run_flush))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: descriptor push beside a run flush");
+  end
   a_run_within_top :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid_reg && head_run |->
-      head_beam_reg <= head_top);
+      head_beam_reg <= head_top)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: run head beam above its top beam");
+  end
 
   // DROP COUNT
   // The drop pulse at arrival is the only CNT_DROPPED event, so every dropped spectrum is counted
   // once, whatever becomes of its slot.
   a_drop_event_at_arrival :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_dropped == arrival_drop_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) ev_dropped == arrival_drop_reg)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: drop event apart from the arrival drop");
+  end
   a_drop_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) arrival_drop_reg |-> $past(first_arrival));
+  assert property (@(posedge clk) disable iff (!rst_n) arrival_drop_reg |-> $past(first_arrival))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: arrival drop without a first beat");
+  end
   a_run_last_within_top :
-  assert property (@(posedge clk) disable iff (!rst_n) run_valid_reg |-> run_last_reg <= run_top_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) run_valid_reg |-> run_last_reg <= run_top_reg)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: run last beam above its top beam");
+  end
   // a saturated count of walked beams would lose CNT_MISSING events
   a_walked_count_room :
-  assert property (@(posedge clk) disable iff (!rst_n) owed_missing_reg != '1);
+  assert property (@(posedge clk) disable iff (!rst_n) owed_missing_reg != '1)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: count of walked beams saturated");
+  end
 
   // IDLE STATUS
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_idle |-> !ing_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) ing_idle |-> !ing_valid)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: idle with a beat on offer");
+  end
 
 endmodule
 

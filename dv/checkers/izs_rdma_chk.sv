@@ -69,10 +69,16 @@ module izs_rdma_chk (
       next_count = in_flight;
       if (m_axi_rvalid && m_axi_rready) begin
         assert (busy_ids[m_axi_rid])
-        else $error("read data for ID %0d with no read outstanding", m_axi_rid);
+        else begin
+          izs_check_pkg::failures++;
+          $error("read data for ID %0d with no read outstanding", m_axi_rid);
+        end
         beats_left[m_axi_rid] = beats_left[m_axi_rid] - 1;
         assert (m_axi_rlast == (beats_left[m_axi_rid] == 0))
-        else $error("RLAST of ID %0d at the wrong beat", m_axi_rid);
+        else begin
+          izs_check_pkg::failures++;
+          $error("RLAST of ID %0d at the wrong beat", m_axi_rid);
+        end
         if (m_axi_rlast) begin
           next_busy[m_axi_rid] = 1'b0;
           next_count = next_count - 1;
@@ -80,7 +86,10 @@ module izs_rdma_chk (
       end
       if (m_axi_arvalid && m_axi_arready) begin
         assert (!busy_ids[m_axi_arid])
-        else $error("read ID %0d reused while outstanding", m_axi_arid);
+        else begin
+          izs_check_pkg::failures++;
+          $error("read ID %0d reused while outstanding", m_axi_arid);
+        end
         next_busy[m_axi_arid] = 1'b1;
         beats_left[m_axi_arid] = int'(m_axi_arlen) + 1;
         next_count = next_count + 1;
@@ -97,38 +106,74 @@ module izs_rdma_chk (
     m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
       $stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen}
-  ));
+  ))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: read address changed while stalled");
+  end
 
   a_ar_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid);
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: ARVALID high with rst_n low");
+  end
 
   a_ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid |-> m_axi_arsize == 3'd5 && m_axi_arburst == 2'b01);
+    m_axi_arvalid |-> m_axi_arsize == 3'd5 && m_axi_arburst == 2'b01)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: read size or burst type other than 32-byte INCR");
+  end
 
   a_ar_4k :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid |-> ({1'b0, m_axi_araddr[11:0]} + ({5'd0, m_axi_arlen} + 13'd1) * 13'd32) <= 13'd4096);
+    m_axi_arvalid |-> ({1'b0, m_axi_araddr[11:0]} + ({5'd0, m_axi_arlen} + 13'd1) * 13'd32) <= 13'd4096)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: read burst crosses a 4 KiB boundary");
+  end
 
   a_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= MAX_READS);
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= MAX_READS)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: more than %0d reads outstanding", MAX_READS);
+  end
 
   // FILL PORT
   a_fill_lo :
-  assert property (@(posedge clk) disable iff (!rst_n) f_valid && !f_pos[10] |-> t2_lo_free);
+  assert property (@(posedge clk) disable iff (!rst_n) f_valid && !f_pos[10] |-> t2_lo_free)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: lower half filled while not free");
+  end
 
   a_fill_hi :
-  assert property (@(posedge clk) disable iff (!rst_n) f_valid && f_pos[10] |-> t2_hi_free);
+  assert property (@(posedge clk) disable iff (!rst_n) f_valid && f_pos[10] |-> t2_hi_free)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: upper half filled while not free");
+  end
 
   a_done_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) f_done |-> !f_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) f_done |-> !f_valid)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: tile done beside a fill beat");
+  end
 
   // CARRY STREAM
   a_cr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     cr_valid && !cr_ready |=> cr_valid && $stable(
       cr_meta
-  ));
+  ))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: carry record changed while stalled");
+  end
 
   // KILLED TAGS
   // A tag is killed from its hard shed until a command of it is accepted after the back end's
@@ -166,17 +211,26 @@ module izs_rdma_chk (
 
   a_no_read_killed :
   assert property (@(posedge clk) disable iff (!rst_n) issue_tile |-> !head_killed)
-  else $error("%m: tile read issued for killed tag %0d", tile_tag);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: tile read issued for killed tag %0d", tile_tag);
+  end
 
   a_killed_beat_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
     r_tile_beat && head_killed |=> f_valid && f_data == '0)
-  else $error("%m: data of killed tag %0d reached the fill port", tile_tag);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: data of killed tag %0d reached the fill port", tile_tag);
+  end
 
   a_beat_own_tile :
   assert property (@(posedge clk) disable iff (!rst_n)
     r_tile_beat |-> tile_q_valid && id_tag[r_id] == tile_tag)
-  else $error("%m: read beat of tag %0d landed in the tile of tag %0d", id_tag[r_id], tile_tag);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: read beat of tag %0d landed in the tile of tag %0d", id_tag[r_id], tile_tag);
+  end
 
   cover_kill_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) r_tile_beat && head_killed);
@@ -188,11 +242,17 @@ module izs_rdma_chk (
   // out as a cold marker, including those whose reads were issued before the mark.
   a_no_read_cold :
   assert property (@(posedge clk) disable iff (!rst_n) issue_carry |-> !cold_mask[carry_tag])
-  else $error("%m: carry read issued for tag %0d marked cold", carry_tag);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: carry read issued for tag %0d marked cold", carry_tag);
+  end
 
   a_cold_record :
   assert property (@(posedge clk) disable iff (!rst_n) cr_valid && cold_mask[cr_tag] |-> cr_cold)
-  else $error("%m: carry data of tag %0d marked cold reached the back end", cr_tag);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: carry data of tag %0d marked cold reached the back end", cr_tag);
+  end
 
   cover_cold_record :
   cover property (@(posedge clk) disable iff (!rst_n) cr_valid && cr_ready && cold_mask[cr_tag]);
@@ -201,7 +261,10 @@ module izs_rdma_chk (
   // A job waiting for the previous job's carry writes issues no carry read.
   a_no_read_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) issue_carry |-> !wait_mask[carry_tag])
-  else $error("%m: carry read issued for tag %0d still waiting for its fence", carry_tag);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: carry read issued for tag %0d still waiting for its fence", carry_tag);
+  end
 
   cover_carry_wait :
   cover property (@(posedge clk) disable iff (!rst_n) carry_wait);

@@ -74,53 +74,83 @@ module izs_rdma_formal_chk (
   // READ IDS
   a_ar_id_range :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid < Ids)
-  else $error("%m: read ID %0d", m_axi_arid);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: read ID %0d", m_axi_arid);
+  end
 
   a_ar_id_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !outstanding[ar_slot])
-  else $error("%m: read ID %0d issued while outstanding", ar_slot);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: read ID %0d issued while outstanding", ar_slot);
+  end
 
   a_ar_len_max :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid |-> m_axi_arlen == 8'd15 || m_axi_arlen == 8'd7)
-  else $error("%m: read length %0d", m_axi_arlen);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: read length %0d", m_axi_arlen);
+  end
 
   a_id_held_to_last :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> !id_free[r_id])
-  else $error("%m: beat of ID %0d after the ID was freed", r_id);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: beat of ID %0d after the ID was freed", r_id);
+  end
 
   // BEATS
   a_tile_beat_filled :
   assert property (@(posedge clk) disable iff (!rst_n) r_fire && tile_read[r_slot] |-> ##2 f_valid)
-  else $error("%m: tile beat not passed to the fill port");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: tile beat not passed to the fill port");
+  end
 
   a_tile_beat_place :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_fire && tile_read[r_slot] |-> ##2 {f_pos[2:0], f_half} == $past(
       r_beat, 2
   ))
-  else $error("%m: tile beat placed at %0d of its burst", {f_pos[2:0], f_half});
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: tile beat placed at %0d of its burst", {f_pos[2:0], f_half});
+  end
 
   a_tile_beat_data :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_fire && tile_read[r_slot] |-> ##2 f_data == $past(
       m_axi_rdata, 2
   ) || f_data == '0)
-  else $error("%m: tile beat data changed on its way to the fill port");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: tile beat data changed on its way to the fill port");
+  end
 
   // FILL LEVELS
   a_fill_lo_free :
   assert property (@(posedge clk) disable iff (!rst_n) f_valid && !f_pos[10] |-> t2_lo_free)
-  else $error("%m: lower half filled while not free");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: lower half filled while not free");
+  end
 
   a_fill_hi_free :
   assert property (@(posedge clk) disable iff (!rst_n) f_valid && f_pos[10] |-> t2_hi_free)
-  else $error("%m: upper half filled while not free");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: upper half filled while not free");
+  end
 
   a_fill_close_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       f_done |-> (lo_seen || t2_lo_free) && (hi_seen || t2_hi_free))
-  else $error("%m: tile closed before both halves were free");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: tile closed before both halves were free");
+  end
 
 endmodule
 

@@ -20,24 +20,39 @@ module izs_regs_formal_chk #(
 
   a_swap_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) activate |-> !tbl_busy)
-  else $error("%m: bank swap during a refill or clear");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: bank swap during a refill or clear");
+  end
 
   a_commit_refused :
   assert property (@(posedge clk) disable iff (!rst_n) commit_write && pending |-> !cmd_commit)
-  else $error("%m: COMMIT taken while one is pending");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: COMMIT taken while one is pending");
+  end
 
   a_commit_error :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_write && pending |=> s_apb_pready && s_apb_pslverr)
-  else $error("%m: COMMIT while pending not answered with an error");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: COMMIT while pending not answered with an error");
+  end
 
   a_table_write_refused :
   assert property (@(posedge clk) disable iff (!rst_n) table_write |-> !pending)
-  else $error("%m: table written while a commit is pending");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: table written while a commit is pending");
+  end
 
   a_shadow_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) pending |=> $stable(shadow))
-  else $error("%m: shadow configuration changed while a commit is pending");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: shadow configuration changed while a commit is pending");
+  end
 
   a_active_on_activate :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -47,7 +62,10 @@ module izs_regs_formal_chk #(
   ) |-> $stable(
       active
   ))
-  else $error("%m: active configuration changed without an activation");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: active configuration changed without an activation");
+  end
 
 endmodule
 

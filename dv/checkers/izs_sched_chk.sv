@@ -57,40 +57,73 @@ module izs_sched_chk #(
     tc_valid && !tc_ready |=> tc_valid && $stable(
       {tc_tag, tc_beam, tc_pass, tc_blk, tc_tile, tc_slot_prev, tc_slot_cur, tc_vstart, tc_vend,
          tc_last_tile, tc_cold}
-  ));
+  ))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: tile command changed while stalled");
+  end
 
   a_jd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     jd_valid && !jd_ready |=> jd_valid && $stable(
       {jd_tag, jd_blk, jd_any_live}
-  ));
+  ))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: job descriptor changed while stalled");
+  end
 
   a_tile_after_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n) tc_valid |-> !jd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) tc_valid |-> !jd_valid)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: tile command beside a job descriptor");
+  end
 
   a_kill_after_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n) kill_valid && jd_valid |-> kill_tag != jd_tag);
+  assert property (@(posedge clk) disable iff (!rst_n) kill_valid && jd_valid |-> kill_tag != jd_tag)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: kill of the tag on offer in a job descriptor");
+  end
 
   a_kill_tiles_range :
-  assert property (@(posedge clk) disable iff (!rst_n) kill_valid |-> kill_tiles <= 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_n) kill_valid |-> kill_tiles <= 6'd32)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: kill counts %0d tiles", kill_tiles);
+  end
 
   // STOP DRAIN
   a_stop_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_stopping && !cfg_stop_req && !(&unit_idle) |=> st_stopping)
-  else $error("%m: STOPPING ended while a unit reported work");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: STOPPING ended while a unit reported work");
+  end
 
   a_drained_units :
   assert property (@(posedge clk) disable iff (!rst_n) st_drained |-> &unit_idle)
-  else $error("%m: DRAINED while a unit reported work");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: DRAINED while a unit reported work");
+  end
 
   a_stopped_drained :
   assert property (@(posedge clk) disable iff (!rst_n) ev_stopped |-> $past(st_drained))
-  else $error("%m: STOPPED without a drained cycle before it");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: STOPPED without a drained cycle before it");
+  end
 
   a_tc_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tc_valid |-> tc_slot_cur == tc_blk[1:0] && tc_slot_prev == tc_slot_cur - 2'd1);
+    tc_valid |-> tc_slot_cur == tc_blk[1:0] && tc_slot_prev == tc_slot_cur - 2'd1)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: tile command slots do not follow its block");
+  end
 
   // CARRY FENCE
   // A tag owes one fence event from the start of a job with live rows. The event must match an
@@ -110,17 +143,26 @@ module izs_sched_chk #(
     end else begin
       if (fence_valid) begin
         assert (owed[fence_tag])
-        else $error("%m: fence event of tag %0d, which owes none", fence_tag);
+        else begin
+          izs_check_pkg::failures++;
+          $error("%m: fence event of tag %0d, which owes none", fence_tag);
+        end
       end
       if (jd_valid && !jd_valid_past) begin
         assert (!owed[jd_tag])
-        else $error("%m: tag %0d started while it owes a fence event", jd_tag);
+        else begin
+          izs_check_pkg::failures++;
+          $error("%m: tag %0d started while it owes a fence event", jd_tag);
+        end
       end
       for (int t = 0; t < 16; t++) begin
         if (wait_past[t] && !wait_mask[t] && fence_bad_past &&
             !(jd_valid && !jd_valid_past && jd_tag == 4'(t))) begin
           assert (cold_mask[t])
-          else $error("%m: tag %0d released by a failed fence without its cold mark", t);
+          else begin
+            izs_check_pkg::failures++;
+            $error("%m: tag %0d released by a failed fence without its cold mark", t);
+          end
         end
       end
       owed <= (owed & ~(fence_valid ? 16'd1 << fence_tag : 16'd0)) |
@@ -135,7 +177,10 @@ module izs_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (wait_mask & ~$past(wait_mask)) != 16'd0 |->
       $rose(jd_valid) && (wait_mask & ~$past(wait_mask)) == 16'd1 << jd_tag)
-  else $error("%m: wait set on a tag that did not just start");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: wait set on a tag that did not just start");
+  end
 
   cover_fence_late_cold :
   cover property (@(posedge clk) disable iff (!rst_n) fence_valid && fence_err && wait_mask != 0);
@@ -195,7 +240,10 @@ module izs_sched_chk #(
       end
       if (tc_valid && tc_ready && hard_killed[tc_tag]) begin
         assert (late_allowed[tc_tag])
-        else $error("tile %0d of tag %0d accepted after its hard shed", tc_tile, tc_tag);
+        else begin
+          izs_check_pkg::failures++;
+          $error("tile %0d of tag %0d accepted after its hard shed", tc_tile, tc_tag);
+        end
         late_allowed[tc_tag] = 1'b0;
       end
       if (jd_valid && jd_ready) hard_killed[jd_tag] = 1'b0;
@@ -205,7 +253,10 @@ module izs_sched_chk #(
       // TAG LIFETIME
       if (jd_valid && jd_ready) begin
         assert (!tag_open[jd_tag])
-        else $error("tag %0d reused before its job end", jd_tag);
+        else begin
+          izs_check_pkg::failures++;
+          $error("tag %0d reused before its job end", jd_tag);
+        end
         tag_open[jd_tag] = 1'b1;
         tag_live[jd_tag] = jd_any_live;
       end
@@ -213,13 +264,19 @@ module izs_sched_chk #(
       jd_valid_prev = jd_valid;
       if (tc_valid && tc_ready) begin
         assert (tag_open[tc_tag] && tag_live[tc_tag])
-        else $error("tile command for tag %0d without a searched job", tc_tag);
+        else begin
+          izs_check_pkg::failures++;
+          $error("tile command for tag %0d without a searched job", tc_tag);
+        end
         tag_tiles[tc_tag]++;
       end
       if (kill_valid) begin
         assert (int'(kill_tiles) == tag_tiles[kill_tag])
-        else $error("kill of tag %0d counts %0d tiles, %0d accepted", kill_tag, kill_tiles,
-                    tag_tiles[kill_tag]);
+        else begin
+          izs_check_pkg::failures++;
+          $error("kill of tag %0d counts %0d tiles, %0d accepted", kill_tag, kill_tiles,
+                 tag_tiles[kill_tag]);
+        end
       end
       if (jc_valid) tag_open[jc_tag] = 1'b0;
 
@@ -236,14 +293,20 @@ module izs_sched_chk #(
         )] == int'(tc_blk) && released[buffer(
             tc_beam, tc_pass, tc_slot_cur
         )] == int'(tc_blk))
-        else $error("tile of block %0d read from a buffer not released to it", tc_blk);
+        else begin
+          izs_check_pkg::failures++;
+          $error("tile of block %0d read from a buffer not released to it", tc_blk);
+        end
         if (tc_vstart < 12'd1024) begin
           assert (opened[buffer(
               tc_beam, tc_pass, tc_slot_prev
           )] == int'(tc_blk) - 1 && released[buffer(
               tc_beam, tc_pass, tc_slot_prev
           )] == int'(tc_blk) - 1)
-          else $error("overlap of block %0d read from a buffer not released to it", tc_blk);
+          else begin
+            izs_check_pkg::failures++;
+            $error("overlap of block %0d read from a buffer not released to it", tc_blk);
+          end
         end
       end
       if (kill_valid) killed[kill_tag] = 1'b1;
@@ -261,8 +324,11 @@ module izs_sched_chk #(
           int last_open;
           last_open = opened[buffer(wb_beam, wb_pass, wb_blk[1:0])];
           assert (last_open >= int'(wb_blk) && last_open < int'(wb_blk) + 16)
-          else $error("block %0d done while its buffer was last opened for block %0d", wb_blk,
-                      last_open);
+          else begin
+            izs_check_pkg::failures++;
+            $error("block %0d done while its buffer was last opened for block %0d", wb_blk,
+                   last_open);
+          end
           released[buffer(wb_beam, wb_pass, wb_blk[1:0])] = int'(wb_blk);
         end
       end
@@ -270,7 +336,10 @@ module izs_sched_chk #(
       if (rf_valid && rf_last_tile) begin
         last_fills[rf_tag]++;
         assert (last_fills[rf_tag] == 1)
-        else $error("buffers of tag %0d freed twice", rf_tag);
+        else begin
+          izs_check_pkg::failures++;
+          $error("buffers of tag %0d freed twice", rf_tag);
+        end
       end
     end
   end

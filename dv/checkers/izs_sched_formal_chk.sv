@@ -79,23 +79,35 @@ module izs_sched_formal_chk #(
   a_env_done_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_done |-> slot_state[wb_slot] == SlotWriting && slot_blk[wb_slot] == wb_blk)
-  else $error("%m: DONE of block %0d that is not open", wb_blk);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: DONE of block %0d that is not open", wb_blk);
+  end
 
   // PROPERTIES
   a_tile_cur_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       tc_new |-> slot_state[cur_slot] == SlotWritten && slot_blk[cur_slot] == tc_blk)
-  else $error("%m: tile of block %0d offered before its buffer was written", tc_blk);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: tile of block %0d offered before its buffer was written", tc_blk);
+  end
 
   a_tile_prev_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       tc_new && tc_vstart < 12'd1024 |->
       slot_state[prev_slot] == SlotWritten && slot_blk[prev_slot] == tc_blk - 32'd1)
-  else $error("%m: tile of block %0d offered before the overlap buffer was written", tc_blk);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: tile of block %0d offered before the overlap buffer was written", tc_blk);
+  end
 
   a_tag_not_reused :
   assert property (@(posedge clk) disable iff (!rst_n) jd_new |-> !job_open[jd_tag])
-  else $error("%m: tag %0d reused before its job end", jd_tag);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: tag %0d reused before its job end", jd_tag);
+  end
 
 endmodule
 

@@ -50,7 +50,10 @@ module izs_scrunch_chk (
        ing_close,
        ing_close_pass, ing_snr_thr, ing_pass_en, ing_dec_sum, ing_live_count}
   ))
-  else $error("%m: row beat changed while stalled");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: row beat changed while stalled");
+  end
 
   assert_output_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -58,11 +61,17 @@ module izs_scrunch_chk (
       {scr_beam, scr_pass, scr_blk, scr_pos, scr_beat, scr_last, scr_rows, scr_live, scr_start,
        scr_start_cfg, scr_close, scr_close_any, scr_snr_thr, scr_live_count}
   ))
-  else $error("%m: output beat changed while stalled");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: output beat changed while stalled");
+  end
 
   assert_start_cfg_flagged :
   assert property (@(posedge clk) disable iff (!rst_n) scr_valid && scr_start_cfg |-> scr_start)
-  else $error("%m: start type without a data start");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: start type without a data start");
+  end
 
   // DEAD ROWS
   function automatic logic dead_zero(logic [79:0] rows, logic [7:0] live);
@@ -76,13 +85,19 @@ module izs_scrunch_chk (
   assert property (@(posedge clk) disable iff (!rst_n) ing_fire && !ing_close |-> dead_zero(
       ing_rows, ing_live
   ))
-  else $error("%m: a dead input row carries a value");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: a dead input row carries a value");
+  end
 
   assert_output_dead_zero :
   assert property (@(posedge clk) disable iff (!rst_n) scr_fire && !scr_close |-> dead_zero(
       scr_rows, scr_live
   ))
-  else $error("%m: a dead output row carries a value");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: a dead output row carries a value");
+  end
 
   // BEAT ORDER
   logic [ 7:0] in_beat;
@@ -103,27 +118,42 @@ module izs_scrunch_chk (
   assert_input_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_fire && !ing_close |-> ing_beat == in_beat[6:0] && ing_last == (ing_beat == 7'd127))
-  else $error("%m: input beat %0d out of order", ing_beat);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: input beat %0d out of order", ing_beat);
+  end
 
   assert_input_close :
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_fire && ing_close |-> in_beat == 8'd0 && ing_last)
-  else $error("%m: close token inside a spectrum");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: close token inside a spectrum");
+  end
 
   assert_output_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       scr_fire && !scr_close |-> scr_beat == out_beat[6:0] && scr_last == (scr_beat == 7'd127))
-  else $error("%m: output beat %0d out of order", scr_beat);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: output beat %0d out of order", scr_beat);
+  end
 
   assert_output_close :
   assert property (@(posedge clk) disable iff (!rst_n)
       scr_fire && scr_close |-> out_beat == 8'd0 && scr_last && scr_rows == 80'd0)
-  else $error("%m: close token inside a spectrum or with rows");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: close token inside a spectrum or with rows");
+  end
 
   assert_output_header :
   assert property (@(posedge clk) disable iff (!rst_n)
       scr_fire && out_beat != 8'd0 |-> {scr_beam, scr_pass, scr_blk, scr_pos} == out_header)
-  else $error("%m: beats of one spectrum disagree on beam, pass or sample");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: beats of one spectrum disagree on beam, pass or sample");
+  end
 
   // CLOSED BLOCKS
   // A close token of an open block closes that (beam, pass, block) until the next RUN, so no
@@ -146,12 +176,17 @@ module izs_scrunch_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       scr_fire && !scr_close |-> !(closed_valid[scr_beam][scr_pass] &&
       closed_blk[scr_beam][scr_pass] == scr_blk))
-  else
+  else begin
+    izs_check_pkg::failures++;
     $error("%m: beam %0d pass %0d writes block %0d after its close", scr_beam, scr_pass, scr_blk);
+  end
 
   assert_run_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_run_req |-> scr_idle && !ing_valid)
-  else $error("%m: RUN while samples are in flight");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: RUN while samples are in flight");
+  end
 
 endmodule
 

@@ -51,7 +51,10 @@ module izs_tree1_chk (
       {scr_beam, scr_pass, scr_blk, scr_pos, scr_beat, scr_last, scr_rows, scr_live, scr_start,
        scr_start_cfg, scr_close, scr_close_any, scr_snr_thr, scr_live_count}
   ))
-  else $error("%m: row beat changed while stalled");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: row beat changed while stalled");
+  end
 
   assert_output_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -59,13 +62,19 @@ module izs_tree1_chk (
       {t1_beam, t1_pass, t1_blk, t1_pos, t1_trial, t1_half, t1_data, t1_last, t1_start, t1_start_cfg,
        t1_close, t1_close_any, t1_snr_thr, t1_live_count}
   ))
-  else $error("%m: output beat changed while stalled");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: output beat changed while stalled");
+  end
 
   // DELAY LINE BANKS
   assert_bank_parity :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_valid && exec_valid |-> issue_parity != exec_parity)
-  else $error("%m: delay-line read and write in one bank group");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: delay-line read and write in one bank group");
+  end
 
   // INPUT BEATS
   logic [7:0] in_beat;
@@ -94,23 +103,35 @@ module izs_tree1_chk (
   assert_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       scr_fire && !scr_close |-> scr_beat == in_beat[6:0] && scr_last == (scr_beat == 7'd127))
-  else $error("%m: row beat %0d out of order, expected %0d", scr_beat, in_beat);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: row beat %0d out of order, expected %0d", scr_beat, in_beat);
+  end
 
   assert_close_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       scr_fire && scr_close |-> in_beat == 8'd0 && scr_last)
-  else $error("%m: close token inside a spectrum");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: close token inside a spectrum");
+  end
 
   assert_dead_rows_zero :
   assert property (@(posedge clk) disable iff (!rst_n) scr_fire && !scr_close |-> dead_rows_zero)
-  else $error("%m: a dead row carries a value");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: a dead row carries a value");
+  end
 
   assert_live_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       scr_fire && !scr_close && scr_last |-> in_live + live_bits(
       scr_live
   ) == scr_live_count)
-  else $error("%m: live bits do not add up to the live-row count");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: live bits do not add up to the live-row count");
+  end
 
   logic [239:0] half_sums;
   always_comb begin
@@ -173,23 +194,35 @@ module izs_tree1_chk (
   assert_tree_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
       t1_fire && !t1_close |-> t1_last == (out_beats + 7'd1 == tree_beats))
-  else $error("%m: last flag on beat %0d", out_beats);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: last flag on beat %0d", out_beats);
+  end
 
   assert_close_single :
   assert property (@(posedge clk) disable iff (!rst_n)
       t1_fire && t1_close |-> t1_last && out_beats == 7'd0)
-  else $error("%m: close token inside a tree");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: close token inside a tree");
+  end
 
   assert_header_constant :
   assert property (@(posedge clk) disable iff (!rst_n)
       t1_fire && out_inside |->
       {t1_beam, t1_pass, t1_blk, t1_pos} == {head_beam, head_pass, head_blk, head_pos})
-  else $error("%m: beats of one tree disagree on beam, pass or sample");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: beats of one tree disagree on beam, pass or sample");
+  end
 
   assert_skipped_trials :
   assert property (@(posedge clk) disable iff (!rst_n)
       t1_fire && !t1_close && t1_pass != 2'd0 |-> t1_trial >= 5'd16)
-  else $error("%m: decimated tree sent subband trial %0d", t1_trial);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: decimated tree sent subband trial %0d", t1_trial);
+  end
 
   // TRIAL ZERO
   logic trial0_ok;
@@ -204,10 +237,11 @@ module izs_tree1_chk (
 
   assert_trial0_sum :
   assert property (@(posedge clk) disable iff (!rst_n) trial0_fire |-> trial0_ok)
-  else
-    $error(
-        "%m: subband trial 0 differs from the plain row sum (beam %0d half %0d)", t1_beam, t1_half
-    );
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: subband trial 0 differs from the plain row sum (beam %0d half %0d)", t1_beam,
+           t1_half);
+  end
 
 endmodule
 

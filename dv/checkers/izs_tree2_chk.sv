@@ -41,26 +41,41 @@ module izs_tree2_chk (
   // LANE HANDSHAKE
   a_l2_hold :
   assert property (@(posedge clk) disable iff (!rst_n) l2_valid && !l2_ready |=> l2_valid)
-  else $error("tree2: l2_valid dropped without l2_ready");
+  else begin
+    izs_check_pkg::failures++;
+    $error("tree2: l2_valid dropped without l2_ready");
+  end
 
   a_l2_stable :
   assert property (@(posedge clk) disable iff (!rst_n) l2_valid && !l2_ready |=> $stable(
       l2_payload
   ))
-  else $error("tree2: lane payload changed while stalled");
+  else begin
+    izs_check_pkg::failures++;
+    $error("tree2: lane payload changed while stalled");
+  end
 
   a_l2_known :
   assert property (@(posedge clk) disable iff (!rst_n) l2_valid |-> !$isunknown(l2_payload))
-  else $error("tree2: unknown lane payload");
+  else begin
+    izs_check_pkg::failures++;
+    $error("tree2: unknown lane payload");
+  end
 
   // FILL RULES
   a_fill_lo_free :
   assert property (@(posedge clk) disable iff (!rst_n) f_valid && !f_pos[10] |-> t2_lo_free)
-  else $error("tree2: fill wrote positions 0..1023 while not free");
+  else begin
+    izs_check_pkg::failures++;
+    $error("tree2: fill wrote positions 0..1023 while not free");
+  end
 
   a_fill_hi_free :
   assert property (@(posedge clk) disable iff (!rst_n) f_valid && f_pos[10] |-> t2_hi_free)
-  else $error("tree2: fill wrote positions 1024..2047 while not free");
+  else begin
+    izs_check_pkg::failures++;
+    $error("tree2: fill wrote positions 1024..2047 while not free");
+  end
 
   // A level falls only behind f_done, except in the cycle after reset.
   a_lo_fall :
@@ -71,7 +86,10 @@ module izs_tree2_chk (
   ) |-> $past(
       f_done
   ))
-  else $error("tree2: t2_lo_free fell without f_done");
+  else begin
+    izs_check_pkg::failures++;
+    $error("tree2: t2_lo_free fell without f_done");
+  end
 
   a_hi_fall :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
@@ -81,22 +99,34 @@ module izs_tree2_chk (
   ) |-> $past(
       f_done
   ))
-  else $error("tree2: t2_hi_free fell without f_done");
+  else begin
+    izs_check_pkg::failures++;
+    $error("tree2: t2_hi_free fell without f_done");
+  end
 
   a_done_hi_free :
   assert property (@(posedge clk) disable iff (!rst_n) f_done |-> t2_hi_free)
-  else $error("tree2: f_done while the fill buffer was not free");
+  else begin
+    izs_check_pkg::failures++;
+    $error("tree2: f_done while the fill buffer was not free");
+  end
 
   a_fill_not_compute :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_valid_reg && busy_tree2 |-> fill_buf_reg != compute_buf_reg)
-  else $error("tree2: fill beat written into the buffer under compute");
+  else begin
+    izs_check_pkg::failures++;
+    $error("tree2: fill beat written into the buffer under compute");
+  end
 
   a_fill_not_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_valid_reg && fill_buf_reg == drain_buf_reg |->
       (fill_half_reg ? drain_en[31:16] : drain_en[15:0]) == 16'd0)
-  else $error("tree2: drain read and fill write met on one row bank");
+  else begin
+    izs_check_pkg::failures++;
+    $error("tree2: drain read and fill write met on one row bank");
+  end
 
   // TRIAL 0 INVARIANT
   // Trial 0 of tile 0 must equal the plain sum of the 32 subband trial-0 series. The
@@ -150,12 +180,18 @@ module izs_tree2_chk (
 
   a_trial0_pending :
   assert property (@(posedge clk) disable iff (!rst_n) trial0_check |-> snap_count > 0)
-  else $error("tree2: tile 0 output without a filled tile 0");
+  else begin
+    izs_check_pkg::failures++;
+    $error("tree2: tile 0 output without a filled tile 0");
+  end
 
   a_trial0_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
       trial0_check |-> l2_data[SampleW-1:0] == trial0_expected)
-  else $error("tree2: trial 0 differs from the subband sum at position %0d", l2_pos);
+  else begin
+    izs_check_pkg::failures++;
+    $error("tree2: trial 0 differs from the subband sum at position %0d", l2_pos);
+  end
 
 endmodule
 

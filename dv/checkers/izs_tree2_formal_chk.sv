@@ -91,115 +91,187 @@ module izs_tree2_formal_chk #(
   // FILL CONTRACT
   a_env_lo_write :
   assert property (@(posedge clk) disable iff (!rst_n) f_valid && !f_pos[`IZS_POS_W] |-> t2_lo_free)
-  else $error("%m: lower half written while not free");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: lower half written while not free");
+  end
 
   a_env_hi_write :
   assert property (@(posedge clk) disable iff (!rst_n) f_valid && f_pos[`IZS_POS_W] |-> t2_hi_free)
-  else $error("%m: upper half written while not free");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: upper half written while not free");
+  end
 
   a_env_close :
   assert property (@(posedge clk) disable iff (!rst_n)
       f_done |-> (lo_seen || t2_lo_free) && (hi_seen || t2_hi_free))
-  else $error("%m: tile closed before both halves were free");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: tile closed before both halves were free");
+  end
 
   // OWNERSHIP
   a_compute_not_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(write_valid && core_busy && write_buf == compute_buf))
-  else $error("%m: fill beat into the buffer under compute");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: fill beat into the buffer under compute");
+  end
 
   a_compute_not_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(core_busy && |drain_en && drain_buf == compute_buf))
-  else $error("%m: drain read from the buffer under compute");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: drain read from the buffer under compute");
+  end
 
   a_drain_not_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(write_valid && write_buf == drain_buf && drain_rows_hit))
-  else $error("%m: drain read and fill beat on the same sub-banks");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: drain read and fill beat on the same sub-banks");
+  end
 
   a_fill_hi_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       f_valid && f_pos[`IZS_POS_W] |-> fill_state == BufEmpty)
-  else $error("%m: upper half written into a buffer in state %0d", fill_state);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: upper half written into a buffer in state %0d", fill_state);
+  end
 
   a_fill_lo_free :
   assert property (@(posedge clk) disable iff (!rst_n) f_valid && !f_pos[`IZS_POS_W] |-> fill_lo_ok)
-  else $error("%m: lower half written into a buffer in state %0d", fill_state);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: lower half written into a buffer in state %0d", fill_state);
+  end
 
   a_write_not_computing :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> write_state != BufCompute)
-  else $error("%m: fill beat into a computing buffer");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: fill beat into a computing buffer");
+  end
 
   a_compute_owns :
   assert property (@(posedge clk) disable iff (!rst_n)
       core_busy |-> (compute_buf ? state1 : state0) == BufCompute)
-  else $error("%m: compute runs on a buffer not in compute");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: compute runs on a buffer not in compute");
+  end
 
   a_drain_owns :
   assert property (@(posedge clk) disable iff (!rst_n)
       |drain_en |-> (drain_buf ? state1 : state0) == BufDrain)
-  else $error("%m: drain reads a buffer not in drain");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: drain reads a buffer not in drain");
+  end
 
   // ORDER
   a_tile_not_refilled :
   assert property (@(posedge clk) disable iff (!rst_n) f_done |-> phase[fill_sel] == TileIdle)
-  else $error("%m: tile closed into a buffer still holding one");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: tile closed into a buffer still holding one");
+  end
 
   a_tile_computed_once :
   assert property (@(posedge clk) disable iff (!rst_n) core_start |-> phase[compute_sel] == TileFilled)
-  else $error("%m: compute started on a buffer in phase %0d", phase[compute_sel]);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: compute started on a buffer in phase %0d", phase[compute_sel]);
+  end
 
   a_tile_compute_tile :
   assert property (@(posedge clk) disable iff (!rst_n)
       core_start |-> core_tile == desc[compute_sel][6:2])
-  else $error("%m: compute of tile %0d, buffer holds tile %0d", core_tile, desc[compute_sel][6:2]);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: compute of tile %0d, buffer holds tile %0d", core_tile, desc[compute_sel][6:2]);
+  end
 
   a_tile_compute_ends :
   assert property (@(posedge clk) disable iff (!rst_n) core_done |-> phase[compute_buf] == TileCompute)
-  else $error("%m: compute ended on a buffer in phase %0d", phase[compute_buf]);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: compute ended on a buffer in phase %0d", phase[compute_buf]);
+  end
 
   a_tile_drained_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_start |-> phase[drain_sel] == TileCompute)
-  else $error("%m: drain started on a buffer in phase %0d", phase[drain_sel]);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: drain started on a buffer in phase %0d", phase[drain_sel]);
+  end
 
   a_tile_drain_desc :
   assert property (@(posedge clk) disable iff (!rst_n) drain_start |-> drain_desc == desc[drain_sel])
-  else $error("%m: drain descriptor %h, buffer holds %h", drain_desc, desc[drain_sel]);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: drain descriptor %h, buffer holds %h", drain_desc, desc[drain_sel]);
+  end
 
   a_tile_drain_ends :
   assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> phase[drain_buf] == TileDrain)
-  else $error("%m: drain ended on a buffer in phase %0d", phase[drain_buf]);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: drain ended on a buffer in phase %0d", phase[drain_buf]);
+  end
 
   // HAND-OVER
   a_compute_no_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       !core_busy && (state0 == BufFull || state1 == BufFull) |-> core_start)
-  else $error("%m: a filled buffer waits while compute is idle");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: a filled buffer waits while compute is idle");
+  end
 
   a_drain_no_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_idle && (state0 == BufComputed || state1 == BufComputed) |-> drain_start)
-  else $error("%m: a computed buffer waits while the drain is idle");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: a computed buffer waits while the drain is idle");
+  end
 
   a_hi_level_exact :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> t2_hi_free == (fill_state == BufEmpty))
-  else $error("%m: upper level %0b, fill buffer state %0d", t2_hi_free, fill_state);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: upper level %0b, fill buffer state %0d", t2_hi_free, fill_state);
+  end
 
   a_lo_level_exact :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> t2_lo_free == fill_lo_ok)
-  else $error("%m: lower level %0b, fill buffer state %0d", t2_lo_free, fill_state);
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: lower level %0b, fill buffer state %0d", t2_lo_free, fill_state);
+  end
 
   a_lo_falls_on_done :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(t2_lo_free) |-> $past(f_done))
-  else $error("%m: lower level fell without a closed tile");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: lower level fell without a closed tile");
+  end
 
   a_hi_falls_on_done :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(t2_hi_free) |-> $past(f_done))
-  else $error("%m: upper level fell without a closed tile");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: upper level fell without a closed tile");
+  end
 
 endmodule
 
@@ -214,19 +286,31 @@ module izs_tree2_core_formal_chk (
 
   a_core_quiet_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !busy |-> ram_en == 32'd0)
-  else $error("%m: RAM enabled while idle");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: RAM enabled while idle");
+  end
 
   a_core_starts :
   assert property (@(posedge clk) disable iff (!rst_n) !busy && start |=> busy)
-  else $error("%m: start not taken");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: start not taken");
+  end
 
   a_core_stays_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !busy && !start |=> !busy)
-  else $error("%m: busy without start");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: busy without start");
+  end
 
   a_core_done_on_fall :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> done == $fell(busy))
-  else $error("%m: done %0b with busy falling %0b", done, $fell(busy));
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: done %0b with busy falling %0b", done, $fell(busy));
+  end
 
 endmodule
 
@@ -255,27 +339,45 @@ module izs_tree2_drain_formal_chk (
 
   a_drain_lower_blocked :
   assert property (@(posedge clk) disable iff (!rst_n) lower_blocked |-> rd_en[15:0] == 16'd0)
-  else $error("%m: lower rows read while blocked");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: lower rows read while blocked");
+  end
 
   a_drain_upper_blocked :
   assert property (@(posedge clk) disable iff (!rst_n) upper_blocked |-> rd_en[31:16] == 16'd0)
-  else $error("%m: upper rows read while blocked");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: upper rows read while blocked");
+  end
 
   a_drain_reads_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) |rd_en |-> issuing && !issue_done)
-  else $error("%m: read outside a drain");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: read outside a drain");
+  end
 
   a_drain_done_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) issue_done |-> issuing)
-  else $error("%m: done outside a drain");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: done outside a drain");
+  end
 
   a_drain_busy_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) issuing |-> !idle)
-  else $error("%m: idle while issuing");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: idle while issuing");
+  end
 
   a_drain_leaves_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start && idle |=> !idle)
-  else $error("%m: start not taken");
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: start not taken");
+  end
 
 endmodule
 

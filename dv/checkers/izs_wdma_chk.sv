@@ -43,7 +43,11 @@ module izs_wdma_chk #(
   assert property (@(posedge clk) rst_n |-> !$isunknown(
       {t1_ready, wb_valid, cw_ready, cwerr_valid, ev_wr_err, m_axi_awvalid, m_axi_wvalid,
        m_axi_bready, busy_flags}
-  ));
+  ))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: unknown control output");
+  end
 
   // WRITE ADDRESS CHANNEL
   a_aw_stable :
@@ -51,26 +55,46 @@ module izs_wdma_chk #(
     m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
       $stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen}
-  ));
+  ))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: write address changed while stalled");
+  end
 
   a_aw_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid);
+  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: AWVALID or WVALID high with rst_n low");
+  end
 
   a_aw_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_awvalid |-> m_axi_awid == 6'd0 && m_axi_awsize == 3'd5 && m_axi_awburst == 2'b01 &&
-      m_axi_awlen <= 8'd15);
+      m_axi_awlen <= 8'd15)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: write ID, size, burst type or length out of range");
+  end
 
   a_aw_4k :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid |-> ({1'b0, m_axi_awaddr[11:0]} + ({5'd0, m_axi_awlen} + 13'd1) * 13'd32) <= 13'd4096);
+    m_axi_awvalid |-> ({1'b0, m_axi_awaddr[11:0]} + ({5'd0, m_axi_awlen} + 13'd1) * 13'd32) <= 13'd4096)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: write burst crosses a 4 KiB boundary");
+  end
 
   // WRITE DATA CHANNEL
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wlast}
-  ));
+  ))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: write data changed while stalled");
+  end
 
   // W bursts pair with AW handshakes in order, and a burst may lead or trail its address. A burst
   // whose address is known has WLAST checked at every beat, and one that finished first is
@@ -93,20 +117,29 @@ module izs_wdma_chk #(
       if (m_axi_bvalid && m_axi_bready) begin
         responses++;
         assert (responses <= bursts_done)
-        else $error("write response %0d with %0d bursts complete", responses, bursts_done);
+        else begin
+          izs_check_pkg::failures++;
+          $error("write response %0d with %0d bursts complete", responses, bursts_done);
+        end
       end
 
       // ADDRESS
       if (m_axi_awvalid && m_axi_awready) begin
         if (w_lens.size() > 0) begin
           assert (w_lens[0] == int'(m_axi_awlen) + 1)
-          else $error("WLAST at beat %0d of a %0d-beat burst", w_lens[0], int'(m_axi_awlen) + 1);
+          else begin
+            izs_check_pkg::failures++;
+            $error("WLAST at beat %0d of a %0d-beat burst", w_lens[0], int'(m_axi_awlen) + 1);
+          end
           void'(w_lens.pop_front());
           bursts_done++;
         end else begin
           assert (aw_lens.size() > 0 || w_count < int'(m_axi_awlen) + 1)
-          else $error("%0d beats without WLAST before the address of a %0d-beat burst", w_count,
-                      int'(m_axi_awlen) + 1);
+          else begin
+            izs_check_pkg::failures++;
+            $error("%0d beats without WLAST before the address of a %0d-beat burst", w_count,
+                   int'(m_axi_awlen) + 1);
+          end
           aw_lens.push_back(int'(m_axi_awlen) + 1);
         end
       end
@@ -116,7 +149,10 @@ module izs_wdma_chk #(
         w_count++;
         if (aw_lens.size() > 0) begin
           assert (m_axi_wlast == (w_count == aw_lens[0]) && w_count <= aw_lens[0])
-          else $error("WLAST %0d at beat %0d of a %0d-beat burst", m_axi_wlast, w_count, aw_lens[0]);
+          else begin
+            izs_check_pkg::failures++;
+            $error("WLAST %0d at beat %0d of a %0d-beat burst", m_axi_wlast, w_count, aw_lens[0]);
+          end
         end
         if (m_axi_wlast) begin
           if (aw_lens.size() > 0) begin
@@ -136,7 +172,11 @@ module izs_wdma_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     wb_valid && !wb_ready |=> wb_valid && $stable(
       wb_word
-  ));
+  ))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: block event changed while stalled");
+  end
 
   // CARRY BEATS
   int cw_count;
@@ -145,7 +185,10 @@ module izs_wdma_chk #(
       cw_count = 0;
     end else if (cw_valid && cw_ready) begin
       assert (int'(cw_beat) == cw_count && cw_last == (cw_count == 7))
-      else $error("carry beat %0d (last %0d) at position %0d", cw_beat, cw_last, cw_count);
+      else begin
+        izs_check_pkg::failures++;
+        $error("carry beat %0d (last %0d) at position %0d", cw_beat, cw_last, cw_count);
+      end
       cw_count = cw_last ? 0 : cw_count + 1;
     end
   end
@@ -159,12 +202,18 @@ module izs_wdma_chk #(
     end else begin
       if (pack_read) begin
         assert (dirty[pack_read_addr])
-        else $error("packing word %0d read without a write", pack_read_addr);
+        else begin
+          izs_check_pkg::failures++;
+          $error("packing word %0d read without a write", pack_read_addr);
+        end
         dirty[pack_read_addr] = 1'b0;
       end
       if (pack_write) begin
         assert (!dirty[pack_write_addr])
-        else $error("packing word %0d rewritten before its burst left", pack_write_addr);
+        else begin
+          izs_check_pkg::failures++;
+          $error("packing word %0d rewritten before its burst left", pack_write_addr);
+        end
         dirty[pack_write_addr] = 1'b1;
       end
     end

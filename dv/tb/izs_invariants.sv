@@ -286,31 +286,31 @@ module izs_invariants #(
   a_dead_rows_zero :
   assert property (@(posedge clk) !dead_row_bad)
   else begin
-    izs_tb_pkg::assert_failures++;
+    izs_check_pkg::failures++;
     $error("invariant failed: dead rows zero");
   end
   a_trial0_is_row_sum :
   assert property (@(posedge clk) !trial0_bad)
   else begin
-    izs_tb_pkg::assert_failures++;
+    izs_check_pkg::failures++;
     $error("invariant failed: trial 0 is the row sum");
   end
   a_one_block_per_spectrum :
   assert property (@(posedge clk) !order_bad)
   else begin
-    izs_tb_pkg::assert_failures++;
+    izs_check_pkg::failures++;
     $error("invariant failed: one block per spectrum");
   end
   a_carry_read_after_write :
   assert property (@(posedge clk) !carry_bad)
   else begin
-    izs_tb_pkg::assert_failures++;
+    izs_check_pkg::failures++;
     $error("invariant failed: carry read after its record's write response");
   end
   a_read_after_last_b :
   assert property (@(posedge clk) !read_bad)
   else begin
-    izs_tb_pkg::assert_failures++;
+    izs_check_pkg::failures++;
     $error("invariant failed: read after the last write response");
   end
 

@@ -36,7 +36,6 @@ package izs_tb_pkg;
   int probe_bound = 0;
   int drop_events = 0;  // drop events of ingest, from its own probe
   int drop_arrivals = 0;  // spectra ingest dropped on arrival, from the same probe
-  int assert_failures = 0;  // failed bound and testbench assertions
 
   // GAUSSIAN NOISE
   function automatic real gauss();

@@ -1,5 +1,6 @@
 -f rtl/izs_top.f
 +incdir+dv/tb
+dv/tb/izs_check_pkg.sv
 dv/checkers/izs_common_chk.sv
 dv/checkers/izs_ingest_chk.sv
 dv/checkers/izs_regs_chk.sv

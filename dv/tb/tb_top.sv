@@ -84,7 +84,7 @@ module tb_top;
                    sif.tready === 1'b0 && pif.pready === 1'b0 && aif.awvalid === 1'b0 &&
                    aif.wvalid === 1'b0 && aif.arvalid === 1'b0 && cif.tvalid === 1'b0)
   else begin
-    assert_failures++;
+    izs_check_pkg::failures++;
     $error("in reset at %0t: TREADY %b PREADY %b AWVALID %b WVALID %b ARVALID %b TVALID %b", $time,
            $sampled(sif.tready), $sampled(pif.pready), $sampled(aif.awvalid),
            $sampled(aif.wvalid), $sampled(aif.arvalid), $sampled(cif.tvalid));
@@ -92,7 +92,7 @@ module tb_top;
   a_ready_outside_reset :
   assert property (@(posedge clk) rif.rst_n === 1'b1 |-> sif.tready === 1'b1)
   else begin
-    assert_failures++;
+    izs_check_pkg::failures++;
     $error("spectrum TREADY low outside reset");
   end
   a_known_after_reset :
@@ -100,7 +100,7 @@ module tb_top;
                    !$isunknown({sif.tready, pif.pready, aif.awvalid, aif.wvalid, aif.arvalid,
                                 aif.bready, aif.rready, cif.tvalid}))
   else begin
-    assert_failures++;
+    izs_check_pkg::failures++;
     $error("control output unknown after reset");
   end
 
@@ -112,10 +112,14 @@ module tb_top;
     env = new(rif, sif, pif, cif, aif, MaxBeams);
     env.seed = seed;
     env.run();
-    if (env.errors == 0 && assert_failures == 0) $display("TEST PASSED");
+
+    // VERDICT
+    // Checker failures count with the testbench's own, so that the closing line agrees with
+    // the exit status.
+    if (env.errors + izs_check_pkg::failures == 0) $display("TEST PASSED");
     else
-      $error("TEST FAILED: %s with %0d errors and %0d assertion failures", env.test, env.errors,
-             assert_failures);
+      $error("TEST FAILED: %s with %0d failures (%0d testbench errors, %0d assertion failures)",
+             env.test, env.errors + izs_check_pkg::failures, env.errors, izs_check_pkg::failures);
     $finish;
   end
 endmodule

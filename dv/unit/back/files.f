@@ -8,6 +8,7 @@ rtl/izs_boxcar.v
 rtl/izs_cand_lane.v
 rtl/izs_cand_out.v
 rtl/izs_cand.v
+dv/tb/izs_check_pkg.sv
 dv/checkers/izs_common_chk.sv
 dv/checkers/izs_detrend_chk.sv
 dv/checkers/izs_boxcar_chk.sv

@@ -1360,8 +1360,8 @@ module tb_back;
     $display("mode %0d: samples %0d, events %0d, candidates %0d, jobs %0d, storms %0d, capped trials %0d, sheds %0d/%0d, killed writes %0d, errors %0d",
              mode, samples_seen, events_seen, cands_seen, jobs_summarized, storms_seen,
              capped_trials, shed_records, sheds_sent, killed_writes, errors);
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED");
+    if (errors + izs_check_pkg::failures == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors and %0d assertion failures", errors, izs_check_pkg::failures);
     $finish;
   end
 

@@ -273,8 +273,8 @@ module tb_izs_fifo;
     repeat (2) @(posedge clk);
     total = 0;
     foreach (errors[i]) total += errors[i];
-    if (total == 0) $display("TEST PASSED");
-    else $error("%0d mismatches", total);
+    if (total + izs_check_pkg::failures == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d mismatches and %0d assertion failures", total, izs_check_pkg::failures);
     $finish;
   end
 
@@ -340,8 +340,8 @@ module tb_izs_fifo_ram;
     repeat (2) @(posedge clk);
     total = 0;
     foreach (errors[i]) total += errors[i];
-    if (total == 0) $display("TEST PASSED");
-    else $error("%0d mismatches", total);
+    if (total + izs_check_pkg::failures == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d mismatches and %0d assertion failures", total, izs_check_pkg::failures);
     $finish;
   end
 
@@ -386,8 +386,8 @@ module tb_izs_skid;
     repeat (2) @(posedge clk);
     total = 0;
     foreach (errors[i]) total += errors[i];
-    if (total == 0) $display("TEST PASSED");
-    else $error("%0d mismatches", total);
+    if (total + izs_check_pkg::failures == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d mismatches and %0d assertion failures", total, izs_check_pkg::failures);
     $finish;
   end
 

@@ -17,6 +17,7 @@ rtl/izs_ingest_frame.v
 rtl/izs_ingest_spec.v
 rtl/izs_ingest_rows.v
 rtl/izs_ingest.v
+dv/tb/izs_check_pkg.sv
 dv/checkers/izs_regs_chk.sv
 dv/checkers/izs_ingest_chk.sv
 dv/unit/ingest/tb_ingest.sv

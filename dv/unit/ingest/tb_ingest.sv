@@ -1691,11 +1691,11 @@ module tb_ingest;
     if (spectra_out == 0) fail("no spectrum came out");
     if (mode == "boundary" && cfg_starts_out == 0) fail("no start of type configuration");
     if (mode == "boundary_add" && mixed_starts_out == 0) fail("no spectrum with both start types");
-    if (errors == 0) begin
+    if (errors + izs_check_pkg::failures == 0) begin
       $display("TEST PASSED: %0d spectra (%0d with configuration starts, %0d mixed), %0d closes, %0d cycles",
                spectra_out, cfg_starts_out, mixed_starts_out, closes_out, cycle);
     end else begin
-      $display("TEST FAILED: %0d errors", errors);
+      $display("TEST FAILED: %0d errors, %0d assertion failures", errors, izs_check_pkg::failures);
     end
     $finish;
   end

@@ -12,6 +12,7 @@ rtl/macros/fakeram_256x128.v
 rtl/macros/fakeram_256x64.v
 rtl/macros/fakeram_512x8.v
 rtl/izs_rdma.v
+dv/tb/izs_check_pkg.sv
 dv/checkers/izs_rdma_chk.sv
 dv/unit/rdma/izs_axi_mem_model.sv
 dv/unit/rdma/tb_rdma.sv

@@ -1028,8 +1028,8 @@ module tb_rdma;
       end
       if (rd_err_events != expected_rd_err_events) errors++;
       if (u_mem.protocol_errors != 0) errors++;
-      if (errors == 0) $display("TEST PASSED");
-      else $fatal(1, "TEST FAILED with %0d errors", errors);
+      if (errors + izs_check_pkg::failures == 0) $display("TEST PASSED");
+      else $fatal(1, "TEST FAILED with %0d errors and %0d assertion failures", errors, izs_check_pkg::failures);
       $finish;
     end
     if (cold_mode) begin
@@ -1060,8 +1060,8 @@ module tb_rdma;
       end
       if (rd_err_events != expected_rd_err_events) errors++;
       if (u_mem.protocol_errors != 0) errors++;
-      if (errors == 0) $display("TEST PASSED");
-      else $fatal(1, "TEST FAILED with %0d errors", errors);
+      if (errors + izs_check_pkg::failures == 0) $display("TEST PASSED");
+      else $fatal(1, "TEST FAILED with %0d errors and %0d assertion failures", errors, izs_check_pkg::failures);
       $finish;
     end
     if (kill_mode) begin
@@ -1097,8 +1097,8 @@ module tb_rdma;
       end
       if (rd_err_events != expected_rd_err_events) errors++;
       if (u_mem.protocol_errors != 0) errors++;
-      if (errors == 0) $display("TEST PASSED");
-      else $fatal(1, "TEST FAILED with %0d errors", errors);
+      if (errors + izs_check_pkg::failures == 0) $display("TEST PASSED");
+      else $fatal(1, "TEST FAILED with %0d errors and %0d assertion failures", errors, izs_check_pkg::failures);
       $finish;
     end
     for (int i = 0; i < n_tiles; i++) pending_q.push_back(make_cmd(i));
@@ -1159,8 +1159,8 @@ module tb_rdma;
       end
     end
     if (u_mem.protocol_errors != 0) errors++;
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    if (errors + izs_check_pkg::failures == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors and %0d assertion failures", errors, izs_check_pkg::failures);
     $finish;
   end
 

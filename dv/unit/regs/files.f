@@ -11,5 +11,6 @@ rtl/common/izs_ram_macro.v
 rtl/common/izs_ram_sp.v
 rtl/izs_regs_tables.v
 rtl/izs_regs.v
+dv/tb/izs_check_pkg.sv
 dv/checkers/izs_regs_chk.sv
 dv/unit/regs/tb_regs.sv

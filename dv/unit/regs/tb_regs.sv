@@ -855,10 +855,10 @@ module tb_regs;
     end
     test_running();
     test_counters_irq();
-    if (errors == 0) begin
+    if (errors + izs_check_pkg::failures == 0) begin
       $display("TEST PASSED: %0d cycles, %0d activations", cycle, activations);
     end else begin
-      $display("TEST FAILED: %0d errors", errors);
+      $display("TEST FAILED: %0d errors, %0d assertion failures", errors, izs_check_pkg::failures);
     end
     $finish;
   end

@@ -1553,8 +1553,8 @@ module tb_sched;
         "sched %s: %0d jobs, %0d done, %0d skipped, %0d tiles, %0d sheds (%0d on release, %0d in STOPPING), %0d kills, %0d cycles",
         scenario, jobs.size(), jobs_done, skipped_seen, tiles_seen, sheds_seen, doomed_sheds,
         stopping_sheds, kills_seen, cycle);
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    if (errors + izs_check_pkg::failures == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors and %0d assertion failures", errors, izs_check_pkg::failures);
     $finish;
   end
 

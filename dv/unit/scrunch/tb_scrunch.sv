@@ -828,8 +828,8 @@ module tb_scrunch;
     end
     $display("cycles per input spectrum before the reset: %0.1f",
              real'(first_segment_cycles) / real'(spectra_in));
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    if (errors + izs_check_pkg::failures == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors and %0d assertion failures", errors, izs_check_pkg::failures);
     $finish;
   end
 

@@ -447,8 +447,8 @@ module tb_tree1;
       $error("pass-0 trees slower than 160 cycles");
       errors++;
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    if (errors + izs_check_pkg::failures == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors and %0d assertion failures", errors, izs_check_pkg::failures);
     $finish;
   end
 

@@ -15,5 +15,6 @@ rtl/izs_tree2_buf.v
 rtl/izs_tree2_core.v
 rtl/izs_tree2_drain.v
 rtl/izs_tree2.v
+dv/tb/izs_check_pkg.sv
 dv/checkers/izs_tree2_chk.sv
 dv/unit/tree2/tb_tree2.sv

@@ -444,8 +444,8 @@ module tb_tree2;
       errors++;
     end
     report_throughput();
-    if (errors == 0) $display("TEST PASSED (%0d tiles, %0d cycles)", tile_list.size(), cycle);
-    else $display("TEST FAILED (%0d errors)", errors);
+    if (errors + izs_check_pkg::failures == 0) $display("TEST PASSED (%0d tiles, %0d cycles)", tile_list.size(), cycle);
+    else $display("TEST FAILED (%0d errors, %0d assertion failures)", errors, izs_check_pkg::failures);
     $finish;
   end
 

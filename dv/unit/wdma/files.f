@@ -13,6 +13,7 @@ rtl/macros/fakeram_256x64.v
 rtl/macros/fakeram_512x8.v
 rtl/izs_wdma.v
 rtl/izs_wdma_burst.v
+dv/tb/izs_check_pkg.sv
 dv/checkers/izs_wdma_chk.sv
 dv/unit/rdma/izs_axi_mem_model.sv
 dv/unit/wdma/tb_wdma.sv

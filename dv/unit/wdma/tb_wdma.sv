@@ -992,8 +992,8 @@ module tb_wdma;
     $display(
         "wdma: %0d beats, %0d bursts, %0d OPEN, %0d DONE, %0d carry records, %0d write errors, %0d cycles",
         beats_sent, u_mem.wr_bursts, open_events, done_events, carry_sent, wr_err_b, cycle);
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    if (errors + izs_check_pkg::failures == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors and %0d assertion failures", errors, izs_check_pkg::failures);
     $finish;
   end
 
