@@ -68,11 +68,12 @@ module izs_invariants #(
   int aw_keys[$];
 
   // CARRY RECORD STATE
-  // Records by index from CARRY_BASE in steps of 256 bytes, -1 outside the region.
-  int aw_records[$];
-  int carry_pending[int];  // writes accepted and awaiting B
-  bit carry_failed[int];  // last write answered with an error, none accepted since
-  int ar_waited_on = -1;  // record of the AR on offer, while one of its writes was pending
+  // Records by index from CARRY_BASE in steps of 256 bytes, -1 below it. Addresses past the
+  // carry region are numbered on as records, so a stray access there is still checked.
+  longint aw_records[$];
+  int carry_pending[longint];  // writes accepted and awaiting B
+  bit carry_failed[longint];  // last write answered with an error, none accepted since
+  longint ar_waited_on = -1;  // record of the AR on offer, while one of its writes was pending
   int carry_writes = 0;
   int carry_write_errors = 0;
   int carry_reads_checked = 0;
@@ -97,13 +98,14 @@ module izs_invariants #(
     return int'(off >> 21);
   endfunction
 
-  function automatic int record_of(logic [39:0] addr);
-    logic [39:0] off = addr - mem_base - 40'(Region);
-    if (longint'(off) >= CarryRegion) return -1;
-    return int'(off >> 8);
+  function automatic longint record_of(logic [39:0] addr);
+    logic [39:0] off = addr - mem_base;
+    if (longint'(off) < Region) return -1;
+    return longint'(off - 40'(Region)) >> 8;
   endfunction
 
-  function automatic string record_name(int record);
+  function automatic string record_name(longint record);
+    if (record >= CarryRegion >> 8) return "a record past the carry region";
     return $sformatf("beam %0d pass %0d trial %0d", record >> 12, (record >> 10) & 3, record & 1023);
   endfunction
 
@@ -202,9 +204,14 @@ module izs_invariants #(
       end
 
       // carry records: a read waits for the B of every write of its record accepted before
-      // it, and a record whose last write failed is not read again
+      // it, a record whose last write failed is not read again, and every B answers a write
+      // accepted in an earlier cycle
+      if (m_axi_bvalid === 1 && m_axi_bready === 1 && aw_records.size() == 0) begin
+        carry_bad <= 1;
+        $error("write response with no write outstanding");
+      end
       if (m_axi_awvalid === 1 && m_axi_awready === 1) begin
-        automatic int record = record_of(m_axi_awaddr);
+        automatic longint record = record_of(m_axi_awaddr);
         aw_records.push_back(record);
         if (record >= 0) begin
           carry_writes++;
@@ -214,7 +221,7 @@ module izs_invariants #(
         end
       end
       if (m_axi_arvalid === 1) begin
-        automatic int record = record_of(m_axi_araddr);
+        automatic longint record = record_of(m_axi_araddr);
         if (record >= 0 && carry_pending.exists(record) && carry_pending[record] > 0) ar_waited_on = record;
         if (m_axi_arready === 1 && record >= 0) begin
           carry_reads_checked++;
@@ -232,7 +239,7 @@ module izs_invariants #(
         if (m_axi_arready === 1) ar_waited_on = -1;
       end
       if (m_axi_bvalid === 1 && m_axi_bready === 1 && aw_records.size() > 0) begin
-        automatic int record = aw_records.pop_front();
+        automatic longint record = aw_records.pop_front();
         if (record >= 0) begin
           carry_pending[record]--;
           if (m_axi_bresp[1] === 1) carry_write_errors++;
@@ -305,7 +312,7 @@ module izs_invariants #(
   assert property (@(posedge clk) !carry_bad)
   else begin
     izs_check_pkg::failures++;
-    $error("invariant failed: carry read after its record's write response");
+    $error("invariant failed: carry reads after their record's write response, responses after writes");
   end
   a_read_after_last_b :
   assert property (@(posedge clk) !read_bad)

@@ -13,7 +13,6 @@ dv/checkers/izs_tree2_chk.sv
 dv/checkers/izs_detrend_chk.sv
 dv/checkers/izs_boxcar_chk.sv
 dv/checkers/izs_cand_chk.sv
-dv/checkers/izs_carry_chk.sv
 dv/model/izs_model_pkg.sv
 dv/tb/izs_tb_if.sv
 dv/tb/izs_tb_watch_pkg.sv
