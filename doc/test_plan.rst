@@ -355,8 +355,212 @@ Bound SystemVerilog checkers carry concurrent assertions:
 * ring ownership (a slot has one writer and is not reused while a job
   holds it), a packing slot is not rewritten before its burst left,
 * no table bank swap while a refill or the reset clear runs,
-* a carry record is not read while a write to it is outstanding,
+* a carry record is not read while a write to it awaits its B response,
+  nor after its last write was answered with an error, and every B
+  response answers a write that is outstanding
+  (``a_carry_read_after_write`` of the invariant checker, at the memory
+  port),
 * the reset outputs are low while ``rst_n`` is low.
+
+The unit checkers of ``dv/checkers`` and the invariant checker are bound
+in every top-level test. Each unit testbench binds the checkers of its own
+unit.
+
+Failure count
+~~~~~~~~~~~~~
+
+Every assertion of a bound checker, of the invariant checker and of
+``tb_top`` increments one count, ``izs_check_pkg::failures``, in its
+action block. At the end of a top-level test the testbench adds its own
+error count to it. The test prints ``TEST PASSED`` only when the sum is
+zero, and otherwise ``TEST FAILED`` with the sum and both parts. The unit
+testbenches that bind checkers, and the ``formal_sva_*`` tests that run
+on them, apply the same rule to their closing line. The make target of a
+test also still needs exit status 0 from the simulator.
+
+We checked the rule on a deliberate test bug in a copy of the tree, never
+in the product. ``scripts/check_failure_count.py`` copies the working tree
+to ``build/failure_count`` and inverts ``a_ready_one_cycle`` of the
+register checker there (PREADY must then stay high after every access, so
+every APB access fails it while the testbench sees nothing wrong). It then
+runs ``make test-top_pass0 SEED=1 BEAMS=2`` in the copy. The script fails
+unless the planted assertion fired, no line starts with ``TEST PASSED``,
+the closing line gives a nonzero assertion count and the make target
+fails. A missing log or a run over its time limit also fails it.
+
+.. list-table:: ``top_pass0`` with the planted fault
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Tree
+     - Closing line
+     - make target
+   * - before the count (``61143dd``)
+     - ``TEST PASSED``, after 1,538 failures of the planted assertion
+     - fails, on exit status 1 only
+   * - with the count (``scripts/check_failure_count.py``)
+     - ``TEST FAILED: pass0 with 1538 failures (0 testbench errors, 1538
+       assertion failures)``
+     - fails
+
+Proof properties at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The proof-form checkers (``izs_*_formal_chk.sv``) are not bound in the
+top-level tests, because some of their environment rules, asserted on the
+neighbours of a unit, are stricter than what the engine promises. The
+scheduler's writer contract (``a_env_done_open``) takes a DONE only for the
+block last opened in its buffer, while ``izs_sched_chk`` allows the writer
+to reopen a buffer before an earlier DONE, which the scheduler then sheds.
+Whether a top-level test reaches that case was not measured.
+
+The table gives, for every property of those checkers, the top-level
+checker that states the same rule at the same point. We read both sides of
+each row. "In part" names a check that covers only some of the rule, and
+the rest is unchecked at the top level. 8 of the 62 properties are carried,
+13 in part and 41 not at all. These are checked only by the proofs and the
+``formal_sva_*`` unit tests, which is a known issue.
+
+.. list-table:: FIFOs and register slice (``izs_fifo_formal_chk``)
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Property
+     - Top-level check
+     - Status
+   * - ``a_output_held``
+     - ``izs_fifo_chk.assert_output_stable``,
+       ``izs_skid_chk.assert_output_stable``
+     - carried on every FIFO, RAM FIFO and register slice
+   * - ``a_level_bound``
+     - ``izs_skid_chk.assert_held_max``, ``izs_fifo_chk.assert_level_max``
+     - carried on the register slice. In part on the FIFOs, where the
+       bound is on the FIFO's own level, not on a count of words
+   * - ``a_valid_only_held``
+     - ``izs_skid_chk.assert_no_pop_empty``,
+       ``izs_fifo_chk.assert_no_pop_empty``
+     - carried on the register slice. In part on the FIFOs, again on the
+       FIFO's own level
+   * - ``a_level_match``
+     - ``izs_fifo_chk.assert_level_step``
+     - in part: the level follows pushes and pops, but its value after
+       reset is not checked
+   * - ``a_ready_unless_full``
+     - ``izs_fifo_chk.assert_no_push_full``,
+       ``izs_skid_chk.assert_no_push_full``
+     - in part: no ready while full, but ready while not full is unchecked
+   * - ``a_order``, ``a_latency_bound``, ``a_full_rate``
+     - none
+     - not carried
+
+.. list-table:: Level-2 tile buffers and engines (``izs_tree2_formal_chk``, ``izs_tree2_core_formal_chk``, ``izs_tree2_drain_formal_chk``)
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Property
+     - Top-level check
+     - Status
+   * - ``a_env_lo_write``, ``a_env_hi_write``
+     - ``izs_tree2_chk.a_fill_lo_free``, ``izs_tree2_chk.a_fill_hi_free``
+     - carried
+   * - ``a_drain_not_filled``
+     - ``izs_tree2_chk.a_fill_not_drain``
+     - carried
+   * - ``a_env_close``
+     - ``izs_tree2_chk.a_done_hi_free``
+     - in part: the upper half must be free when the tile closes, the
+       lower half is unchecked
+   * - ``a_compute_not_filled``
+     - ``izs_tree2_chk.a_fill_not_compute``
+     - in part: stated on the unit's ``busy_tree2`` rather than the
+       engine's ``core_busy``. How the two relate lies in the RTL, which
+       was not read for this table
+   * - ``a_lo_falls_on_done``, ``a_hi_falls_on_done``
+     - ``izs_tree2_chk.a_lo_fall``, ``izs_tree2_chk.a_hi_fall``
+     - in part: not checked in the first cycle after reset
+   * - ``a_compute_not_drained``, ``a_fill_hi_free``, ``a_fill_lo_free``
+       (on the buffer state), ``a_write_not_computing``,
+       ``a_compute_owns``, ``a_drain_owns``, ``a_tile_not_refilled``,
+       ``a_tile_computed_once``, ``a_tile_compute_tile``,
+       ``a_tile_compute_ends``, ``a_tile_drained_once``,
+       ``a_tile_drain_desc``, ``a_tile_drain_ends``,
+       ``a_compute_no_idle``, ``a_drain_no_idle``, ``a_hi_level_exact``,
+       ``a_lo_level_exact``
+     - none
+     - not carried
+   * - ``a_core_quiet_idle``, ``a_core_starts``, ``a_core_stays_idle``,
+       ``a_core_done_on_fall``
+     - none
+     - not carried
+   * - ``a_drain_lower_blocked``, ``a_drain_upper_blocked``,
+       ``a_drain_reads_in_window``, ``a_drain_done_in_window``,
+       ``a_drain_busy_in_window``, ``a_drain_leaves_idle``
+     - none
+     - not carried
+
+.. list-table:: Tile fetcher (``izs_rdma_formal_chk``)
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Property
+     - Top-level check
+     - Status
+   * - ``a_ar_id_distinct``
+     - ``izs_rdma_chk``, the immediate assertion "read ID reused while
+       outstanding"
+     - carried, on the whole ID where the proof takes its low five bits
+   * - ``a_fill_lo_free``, ``a_fill_hi_free``
+     - ``izs_rdma_chk.a_fill_lo``, ``izs_rdma_chk.a_fill_hi``
+     - carried
+   * - ``a_ar_id_range``
+     - memory model of the testbench
+     - in part: an ID of 32 or more fails when the read is accepted, not
+       while it is offered, and not in a checker
+   * - ``a_fill_close_free``
+     - ``izs_tree2_chk.a_done_hi_free``
+     - in part: the upper half only, at the tree2 end of the fill port
+   * - ``a_ar_len_max``, ``a_id_held_to_last``, ``a_tile_beat_filled``,
+       ``a_tile_beat_place``, ``a_tile_beat_data``
+     - none
+     - not carried
+
+.. list-table:: Register block (``izs_regs_formal_chk``)
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Property
+     - Top-level check
+     - Status
+   * - ``a_swap_not_busy``
+     - ``izs_regs_chk.a_no_swap_in_refill``
+     - carried
+   * - ``a_commit_refused``, ``a_commit_error``, ``a_table_write_refused``,
+       ``a_shadow_frozen``, ``a_active_on_activate``
+     - none
+     - not carried
+
+.. list-table:: Scheduler (``izs_sched_formal_chk``)
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Property
+     - Top-level check
+     - Status
+   * - ``a_tile_cur_written``, ``a_tile_prev_written``
+     - ``izs_sched_chk``, the immediate assertions on the buffers of an
+       accepted tile command
+     - in part: checked when the command is accepted rather than first
+       offered, and not for a killed job or a block shed by the writer
+   * - ``a_tag_not_reused``
+     - ``izs_sched_chk``, the immediate assertion "tag reused before its
+       job end"
+     - in part: checked when the descriptor is accepted rather than first
+       offered
+   * - ``a_env_done_open``
+     - ``izs_sched_chk``, the immediate assertion on the last open of a
+       buffer at its DONE
+     - not carried: the top-level rule is looser by design (the last open
+       may be up to 15 blocks ahead)
 
 Reset tests
 -----------

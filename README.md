@@ -204,11 +204,14 @@ specification or the requirements, or a feature not yet built. This tree is not 
   mask are checked in simulation only, not proved. No test reaches a state where a SHED
   summary is all that waits at STOP, because a job group always follows it. No test measures
   the drain after a backlog, which the specification bounds at 2 native block periods (R22).
-- The unit checkers are bound in every top-level test, but the five proof-form checkers
-  (`izs_*_formal_chk.sv`) are not, because they carry the proofs' environment rules. When only
-  a bound checker's assertion fails, the top-level testbench still prints `TEST PASSED`; the
-  make target fails on the simulator's exit status, so no result is wrong, but the log line
-  misleads.
+- The five proof-form checkers (`izs_*_formal_chk.sv`) are not bound in the top-level tests,
+  because some of their environment rules are stricter than what the engine promises (the
+  scheduler's writer contract is one). Of their 62 properties, 8 are carried at the top level by a unit checker
+  that states the same rule at the same point, 13 only in part and 41 not at all, among them
+  the order and progress of the FIFOs, most of the tree2 buffer and engine properties, beat
+  delivery and burst lengths in the fetcher, and the pending-commit rules of the register
+  block. Those are checked only by the proofs and the `formal_sva_*` unit tests. The table
+  of every property is in *Izmir-SPS test plan*, Proof properties at the top level.
 - Mutant M16 is waived on an argument from the code. An eqy run on a copy did not prove it,
   because the change is only to a reset value and eqy compares registers from any state.
 - `.ci/run` takes 73 minutes against the aim of about half an hour. Coverage decides its
