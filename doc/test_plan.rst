@@ -386,7 +386,9 @@ every APB access fails it while the testbench sees nothing wrong). It then
 runs ``make test-top_pass0 SEED=1 BEAMS=2`` in the copy. The script fails
 unless the planted assertion fired, no line starts with ``TEST PASSED``,
 the closing line gives a nonzero assertion count and the make target
-fails. A missing log or a run over its time limit also fails it.
+fails. A missing log or a run over its time limit also fails it. The
+script runs the simulator only. The Verilator run in the table was made by
+hand.
 
 .. list-table:: ``top_pass0`` with the planted fault
    :header-rows: 1
@@ -402,6 +404,10 @@ fails. A missing log or a run over its time limit also fails it.
      - ``TEST FAILED: pass0 with 1538 failures (0 testbench errors, 1538
        assertion failures)``
      - fails
+   * - with the count, ``make vtest-top_pass0`` in the same copy
+     - none, because Verilator stops the run at the first failed
+       assertion (``Verilog $stop``)
+     - fails, on exit status 1
 
 Proof properties at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
