@@ -462,6 +462,7 @@ module tb_ingest;
   int run_no_place;
   bit run_lazy = 0;
   int run_backlog[$];
+  int fill_sent;  // spectra sent in beam order before the run began
 
   function automatic void feed_dropped(int beam, bit walked);
     Spectrum d;
@@ -623,9 +624,7 @@ module tb_ingest;
     model_running = 0;
     wait_outputs();
     @(negedge clk);
-    ev_stopped = 1'b1;
-    @(negedge clk);
-    ev_stopped = 1'b0;
+    pulse_stopped();
     rd(`IZS_REG_STATUS, status);
     if (status[0]) fail("still RUNNING after the stop");
     if (!ing_idle) fail("ingest not idle after the stop");
@@ -885,19 +884,99 @@ module tb_ingest;
   endtask
 
   // COUNTERS
-  task automatic check_counters();
+  task automatic check_counter(int index, string name, int expected, string when);
     bit [31:0] value;
-    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_SHORT), value);
-    if (value != n_short) fail($sformatf("CNT_SHORT %0d, expected %0d", value, n_short));
-    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_LONG), value);
-    if (value != n_long) fail($sformatf("CNT_LONG %0d, expected %0d", value, n_long));
-    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_BAD_BEAM), value);
-    if (value != n_bad) fail($sformatf("CNT_BAD_BEAM %0d, expected %0d", value, n_bad));
-    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_MISSING), value);
-    if (value != n_missing) fail($sformatf("CNT_MISSING %0d, expected %0d", value, n_missing));
-    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_DROPPED), value);
-    if (value != n_dropped) fail($sformatf("CNT_DROPPED %0d, expected %0d", value, n_dropped));
+    rd(16'(`IZS_REG_CNT_BASE + 4 * index), value);
+    if (value != expected) fail($sformatf("%s %0d%s, expected %0d", name, value, when, expected));
   endtask
+
+  task automatic check_counters();
+    check_counter(`IZS_CNT_SHORT, "CNT_SHORT", n_short, "");
+    check_counter(`IZS_CNT_LONG, "CNT_LONG", n_long, "");
+    check_counter(`IZS_CNT_BAD_BEAM, "CNT_BAD_BEAM", n_bad, "");
+    check_counter(`IZS_CNT_MISSING, "CNT_MISSING", n_missing, "");
+    check_counter(`IZS_CNT_DROPPED, "CNT_DROPPED", n_dropped, "");
+  endtask
+
+  function automatic void clear_counts();
+    n_short = 0;
+    n_long = 0;
+    n_bad = 0;
+    n_missing = 0;
+    n_dropped = 0;
+  endfunction
+
+  // The fills of a STOP with a run waiting depend on how far processing had come, so the
+  // counters restart after it.
+  task automatic clear_counters();
+    for (int c = 0; c < `IZS_COUNTERS; c++) wr(16'(`IZS_REG_CNT_BASE + 4 * c), 32'h0);
+    clear_counts();
+  endtask
+
+  // SCENARIO STEPS
+  task automatic wait_sent();
+    while (send_q.size() != 0 || sending) @(negedge clk);
+  endtask
+
+  task automatic pulse_stopped();
+    ev_stopped = 1'b1;
+    @(negedge clk);
+    ev_stopped = 1'b0;
+  endtask
+
+  task automatic send_frames(int beams, int count, int skip_pct, int limit);
+    for (int f = 0; f < count; f++) begin
+      send_frame(beams, skip_pct);
+      throttle(limit);
+    end
+  endtask
+
+  task automatic check_frame_and_counters();
+    check_frame_count(frame + 1);
+    check_counters();
+  endtask
+
+  task automatic frames_then_stop(int beams, int count);
+    send_frames(beams, count, 0, 8);
+    stop();
+    check_frame_and_counters();
+  endtask
+
+  // Tables, CTRL and scalars of the run scenarios, then COMMIT and RUN.
+  task automatic start_run(int beams, int pass_en, int zdm);
+    make_remap(1, 0, 2);
+    make_masks(beams, 5, -1);
+    set_ctrl(zdm, 128, 0);
+    set_scalars(beams, pass_en, 16'h0800);
+    commit();
+    run();
+  endtask
+
+  task automatic check_run_held(int settle);
+    wait_sent();
+    repeat (settle) @(negedge clk);
+    if (!dut.run_valid_reg) fail("the run entered the order with the row stream held");
+  endtask
+
+  task automatic release_rows();
+    hold_ready = 0;
+    wait_outputs();
+    check_frame_and_counters();
+  endtask
+
+  // Beam of a spectrum sent into a waiting run, by percentile: the beam after the run's last, one
+  // two to skip_max + 2 beams after it, any beam below beams, one from beams to MAX_BEAMS - 1, or
+  // one at or above MAX_BEAMS.
+  function automatic int run_arrival(int beams, int next_pct, int skip_pct, int any_pct,
+                                     int high_pct, int skip_max);
+    int kind;
+    kind = $urandom_range(99);
+    if (kind < next_pct) return (run_last + 1) % beams;
+    if (kind < skip_pct) return (run_last + 2 + $urandom_range(skip_max)) % beams;
+    if (kind < any_pct) return $urandom_range(beams - 1);
+    if (kind < high_pct) return $urandom_range(beams, MAX_BEAMS - 1);
+    return $urandom_range(MAX_BEAMS, 255);
+  endfunction
 
   // SCENARIOS
   task automatic scenario_rows();
@@ -908,10 +987,7 @@ module tb_ingest;
     set_scalars(4, 4'b1011, 16'h0900);
     commit();
     run();
-    for (int f = 0; f < 10; f++) begin
-      send_frame(4, 0);
-      throttle(12);
-    end
+    send_frames(4, 10, 0, 12);
     stop();
     // falling remap with entries off the direction, more than four channels per row
     make_remap(0, 12, 7);
@@ -919,20 +995,14 @@ module tb_ingest;
     set_ctrl($urandom_range(1), $urandom_range(255), 3'b101);
     commit();
     run();
-    for (int f = 0; f < 10; f++) begin
-      send_frame(4, 0);
-      throttle(12);
-    end
+    send_frames(4, 10, 0, 12);
     stop();
     // random table, mostly broken entries
     make_random_remap();
     set_ctrl(0, 128, 0);
     commit();
     run();
-    for (int f = 0; f < 4; f++) begin
-      send_frame(4, 0);
-      throttle(12);
-    end
+    send_frames(4, 4, 0, 12);
     stop();
   endtask
 
@@ -977,12 +1047,7 @@ module tb_ingest;
   endtask
 
   task automatic scenario_drop();
-    make_remap(1, 0, 2);
-    make_masks(8, 5, -1);
-    set_ctrl(0, 128, 0);
-    set_scalars(8, 4'b0001, 16'h0800);
-    commit();
-    run();
+    start_run(8, 4'b0001, 0);
     hold_ready = 1;
     for (int i = 0; i < MAX_BEAMS + 8; i++) begin
       Spectrum s;
@@ -990,7 +1055,7 @@ module tb_ingest;
       s.dropped = i >= MAX_BEAMS;
       send(s);
     end
-    while (send_q.size() != 0 || sending) @(negedge clk);
+    wait_sent();
     repeat (200) @(negedge clk);
     check_arrival_drops();
     hold_ready = 0;
@@ -1006,12 +1071,7 @@ module tb_ingest;
     int sent;
     int after_run;
     int beam;
-    make_remap(1, 0, 2);
-    make_masks(BEAMS, 5, -1);
-    set_ctrl(1, 128, 0);
-    set_scalars(BEAMS, 4'b0011, 16'h0800);
-    commit();
-    run();
+    start_run(BEAMS, 4'b0011, 1);
     hold_ready = 1;
 
     // in beam order until a run has wrapped
@@ -1022,7 +1082,7 @@ module tb_ingest;
       s = new_spectrum(sent % BEAMS, 48, 1, $urandom_range(40, 200));
       s.dropped = sent >= MAX_BEAMS;
       send(s);
-      while (send_q.size() != 0 || sending) @(negedge clk);
+      wait_sent();
       @(negedge clk);
       if (dut.run_valid_reg) after_run++;
       sent++;
@@ -1034,36 +1094,18 @@ module tb_ingest;
 
     // irregular arrivals into the run
     for (int i = 0; i < 80; i++) begin
-      Spectrum s;
-      int kind;
-      kind = $urandom_range(99);
-      if (kind < 55) beam = (run_last + 1) % BEAMS;
-      else if (kind < 70) beam = (run_last + 2 + $urandom_range(1)) % BEAMS;
-      else if (kind < 82) beam = $urandom_range(BEAMS - 1);
-      else if (kind < 90) beam = $urandom_range(BEAMS, MAX_BEAMS - 1);
-      else beam = $urandom_range(MAX_BEAMS, 255);
+      beam = run_arrival(BEAMS, 55, 70, 82, 90, 1);
       send_into_run(beam);
     end
-    while (send_q.size() != 0 || sending) @(negedge clk);
-    repeat (20) @(negedge clk);
-    if (!dut.run_valid_reg) fail("the run entered the order with the row stream held");
+    check_run_held(20);
     if (run_extra_slots == 0 || run_no_place == 0) fail("no skipped slot or no spectrum without a place");
     check_arrival_drops();
     $display("run began after %0d spectra, %0d skipped slots, %0d without a place, %0d dropped",
              sent - after_run, run_extra_slots, run_no_place, n_dropped);
 
     // release, then frames in order again
-    hold_ready = 0;
-    wait_outputs();
-    check_frame_count(frame + 1);
-    check_counters();
-    for (int f = 0; f < 3; f++) begin
-      send_frame(BEAMS, 0);
-      throttle(8);
-    end
-    stop();
-    check_frame_count(frame + 1);
-    check_counters();
+    release_rows();
+    frames_then_stop(BEAMS, 3);
 
     // STOP with the order full and a long run queued. Everything queued is discarded, and a run
     // is dropped whole rather than slot by slot. The buffer holds the first MAX_BEAMS spectra,
@@ -1072,7 +1114,7 @@ module tb_ingest;
     hold_ready = 1;
     for (int i = 0; i < 3 * MAX_BEAMS + 400; i++) send_q.push_back(new_spectrum(i % BEAMS, 48, 1, 90));
     n_dropped += 2 * MAX_BEAMS + 400;
-    while (send_q.size() != 0 || sending) @(negedge clk);
+    wait_sent();
     if (!dut.run_valid_reg) fail("no run before the STOP");
     loose = 1;
     hold_ready = 0;
@@ -1100,31 +1142,13 @@ module tb_ingest;
     repeat (200) @(negedge clk);
     if (loose_closes != BEAMS) fail($sformatf("%0d closes at the STOP", loose_closes));
     if (loose_beats > BEAMS * `IZS_ROW_BEATS + BEAMS) fail($sformatf("%0d beats at the STOP", loose_beats));
-    begin
-      bit [31:0] value;
-      rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_DROPPED), value);
-      if (value != n_dropped) fail($sformatf("CNT_DROPPED %0d after the STOP, expected %0d", value, n_dropped));
-    end
-    ev_stopped = 1'b1;
-    @(negedge clk);
-    ev_stopped = 1'b0;
+    check_counter(`IZS_CNT_DROPPED, "CNT_DROPPED", n_dropped, " after the STOP");
+    pulse_stopped();
     loose = 0;
 
-    // The fills of that STOP depend on how far processing had come, so the counters restart.
-    for (int c = 0; c < `IZS_COUNTERS; c++) wr(16'(`IZS_REG_CNT_BASE + 4 * c), 32'h0);
-    n_short = 0;
-    n_long = 0;
-    n_bad = 0;
-    n_missing = 0;
-    n_dropped = 0;
+    clear_counters();
     run();
-    for (int f = 0; f < 3; f++) begin
-      send_frame(BEAMS, 0);
-      throttle(8);
-    end
-    stop();
-    check_frame_count(frame + 1);
-    check_counters();
+    frames_then_stop(BEAMS, 3);
   endtask
 
   // A run grown to its limit of 65,536 slots with the row stream held. Spectra of the top beam
@@ -1136,27 +1160,12 @@ module tb_ingest;
     int sent;
     int left;
     int refused;
-    make_remap(1, 0, 2);
-    make_masks(MAX_BEAMS, 5, -1);
-    set_ctrl(0, 128, 0);
-    set_scalars(MAX_BEAMS, 4'b0001, 16'h0800);
-    commit();
-    run();
+    start_run(MAX_BEAMS, 4'b0001, 0);
     hold_ready = 1;
 
     // in beam order until a run begins
-    sent = 0;
-    while (!dut.run_valid_reg) begin
-      Spectrum s;
-      s = new_spectrum(sent % MAX_BEAMS, 48, 1, $urandom_range(40, 200));
-      s.dropped = sent >= MAX_BEAMS;
-      send(s);
-      while (send_q.size() != 0 || sending) @(negedge clk);
-      @(negedge clk);
-      sent++;
-      if (sent > 6 * MAX_BEAMS) $fatal(1, "no run after %0d spectra", sent);
-    end
-    model_run_start((sent - 1) % MAX_BEAMS);
+    fill_until_run(MAX_BEAMS, -1, -1);
+    sent = fill_sent;
     run_lazy = 1;
 
     // up to the top beam, then a frame per spectrum
@@ -1179,9 +1188,7 @@ module tb_ingest;
     send_into_run(MAX_BEAMS - 1);
     if (run_no_place != refused + 2)
       fail($sformatf("%0d spectra without a place, expected %0d", run_no_place, refused + 2));
-    while (send_q.size() != 0 || sending) @(negedge clk);
-    repeat (20) @(negedge clk);
-    if (!dut.run_valid_reg) fail("the run entered the order with the row stream held");
+    check_run_held(20);
     if (dut.run_count_reg != 16'hFFFF)
       fail($sformatf("run of %0d slots, expected %0d", dut.run_count_reg + 1, RUN_LIMIT));
     check_arrival_drops();
@@ -1193,15 +1200,8 @@ module tb_ingest;
     feed_backlog(64);
     run_lazy = 0;
     wait_outputs();
-    check_frame_count(frame + 1);
-    check_counters();
-    for (int f = 0; f < 2; f++) begin
-      send_frame(MAX_BEAMS, 0);
-      throttle(8);
-    end
-    stop();
-    check_frame_count(frame + 1);
-    check_counters();
+    check_frame_and_counters();
+    frames_then_stop(MAX_BEAMS, 2);
   endtask
 
   // Buffer and order filled in beam order with the row stream held, until a run waits. The
@@ -1219,13 +1219,14 @@ module tb_ingest;
       s = new_spectrum(stray ? stray_beam : sent % beams, 48, 1, $urandom_range(40, 200));
       s.dropped = stray || sent >= MAX_BEAMS;
       send(s);
-      while (send_q.size() != 0 || sending) @(negedge clk);
+      wait_sent();
       @(negedge clk);
       if (stray) stray_sent = 1;
       else sent++;
       if (sent > 6 * MAX_BEAMS) $fatal(1, "no run after %0d spectra", sent);
     end
     model_run_start((sent - 1) % beams);
+    fill_sent = sent;
   endtask
 
   task automatic check_irq(bit drop, bit framing);
@@ -1242,12 +1243,7 @@ module tb_ingest;
   task automatic scenario_run_beams();
     localparam int BEAMS = 48;
     int beam;
-    make_remap(1, 0, 2);
-    make_masks(BEAMS, 5, -1);
-    set_ctrl(0, 128, 0);
-    set_scalars(BEAMS, 4'b0001, 16'h0800);
-    commit();
-    run();
+    start_run(BEAMS, 4'b0001, 0);
     hold_ready = 1;
     fill_until_run(BEAMS, 5, BEAMS + 7);
     beam = run_last;
@@ -1261,27 +1257,16 @@ module tb_ingest;
       end
       send_into_run(next);
     end
-    while (send_q.size() != 0 || sending) @(negedge clk);
-    repeat (20) @(negedge clk);
-    if (!dut.run_valid_reg) fail("the run entered the order with the row stream held");
+    check_run_held(20);
     if (run_no_place != 4) fail($sformatf("%0d spectra without a place, expected 4", run_no_place));
     check_arrival_drops();
     $display("run of %0d slots, %0d spectra without a place, %0d dropped", run_slots, run_no_place,
              n_dropped);
 
-    hold_ready = 0;
-    wait_outputs();
-    check_frame_count(frame + 1);
-    check_counters();
+    release_rows();
     if (n_bad != 0 || n_missing != 0) fail("model counts a bad or missing beam");
     check_irq(1, 0);
-    for (int f = 0; f < 2; f++) begin
-      send_frame(BEAMS, 0);
-      throttle(8);
-    end
-    stop();
-    check_frame_count(frame + 1);
-    check_counters();
+    frames_then_stop(BEAMS, 2);
   endtask
 
   // BEAMS 6. STOP is written while a run waits in the order with the row stream held. The run
@@ -1292,38 +1277,21 @@ module tb_ingest;
     localparam int BEAMS = 6;
     int walked_before;
     bit [31:0] value;
-    make_remap(1, 0, 2);
-    make_masks(BEAMS, 5, -1);
-    set_ctrl(0, 128, 0);
-    set_scalars(BEAMS, 4'b0001, 16'h0800);
-    commit();
-    run();
+    start_run(BEAMS, 4'b0001, 0);
     hold_ready = 1;
     fill_until_run(BEAMS, -1, -1);
     wr(`IZS_REG_IRQ_STATUS, 32'h7F);
 
     // The waiting run is never replayed, so its slots are only counted.
     run_lazy = 1;
-    for (int i = 0; i < 40; i++) begin
-      int kind;
-      int beam;
-      kind = $urandom_range(99);
-      if (kind < 55) beam = (run_last + 1) % BEAMS;
-      else if (kind < 75) beam = (run_last + 2 + $urandom_range(2)) % BEAMS;
-      else if (kind < 85) beam = $urandom_range(BEAMS - 1);
-      else if (kind < 95) beam = $urandom_range(BEAMS, MAX_BEAMS - 1);
-      else beam = $urandom_range(MAX_BEAMS, 255);
-      send_into_run(beam);
-    end
+    for (int i = 0; i < 40; i++) send_into_run(run_arrival(BEAMS, 55, 75, 85, 95, 2));
     foreach (run_backlog[i]) begin
       if (run_backlog[i] >= WALKED) n_missing++;
       else n_dropped++;
     end
     run_backlog.delete();
     run_lazy = 0;
-    while (send_q.size() != 0 || sending) @(negedge clk);
-    repeat (200) @(negedge clk);
-    if (!dut.run_valid_reg) fail("the run entered the order with the row stream held");
+    check_run_held(200);
     if (run_extra_slots == 0) fail("no walked beam in the run");
     check_arrival_drops();
     check_counters();
@@ -1345,33 +1313,18 @@ module tb_ingest;
     repeat (200) @(negedge clk);
     if (!ing_idle) fail("ingest not idle after the STOP");
     loose = 0;
-    ev_stopped = 1'b1;
-    @(negedge clk);
-    ev_stopped = 1'b0;
-    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_DROPPED), value);
-    if (value != n_dropped) fail($sformatf("CNT_DROPPED %0d after the STOP, expected %0d", value, n_dropped));
-    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_BAD_BEAM), value);
-    if (value != n_bad) fail($sformatf("CNT_BAD_BEAM %0d after the STOP, expected %0d", value, n_bad));
+    pulse_stopped();
+    check_counter(`IZS_CNT_DROPPED, "CNT_DROPPED", n_dropped, " after the STOP");
+    check_counter(`IZS_CNT_BAD_BEAM, "CNT_BAD_BEAM", n_bad, " after the STOP");
     rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_MISSING), value);
     if (value < walked_before || value > walked_before + BEAMS)
       fail($sformatf("CNT_MISSING %0d after the STOP, expected %0d plus a tail fill", value,
                      walked_before));
 
     // a normal run after it
-    for (int c = 0; c < `IZS_COUNTERS; c++) wr(16'(`IZS_REG_CNT_BASE + 4 * c), 32'h0);
-    n_short = 0;
-    n_long = 0;
-    n_bad = 0;
-    n_missing = 0;
-    n_dropped = 0;
+    clear_counters();
     run();
-    for (int f = 0; f < 3; f++) begin
-      send_frame(BEAMS, 0);
-      throttle(8);
-    end
-    stop();
-    check_frame_count(frame + 1);
-    check_counters();
+    frames_then_stop(BEAMS, 3);
   endtask
 
   // BEAMS 4 falls to 2 at frame 1,024 while a run waits. The row stream is held from frame
@@ -1382,16 +1335,8 @@ module tb_ingest;
     localparam int BEAMS = 4;
     localparam int BEAMS_AFTER = 2;
     int walked_high;
-    make_remap(1, 0, 2);
-    make_masks(BEAMS, 5, -1);
-    set_ctrl(0, 128, 0);
-    set_scalars(BEAMS, 4'b0001, 16'h0800);
-    commit();
-    run();
-    for (int f = 0; f < 1020; f++) begin
-      send_frame(BEAMS, 0);
-      throttle(20);
-    end
+    start_run(BEAMS, 4'b0001, 0);
+    send_frames(BEAMS, 1020, 0, 20);
     wait_outputs();
     hold_ready = 1;
     set_scalars(BEAMS_AFTER, 4'b0001, 16'h0800);
@@ -1407,25 +1352,14 @@ module tb_ingest;
       if (i % 6 == 2 && (run_last + 1) % BEAMS >= BEAMS_AFTER) walked_high++;
       send_into_run((run_last + (i % 6 == 2 ? 2 : 1)) % BEAMS);
     end
-    while (send_q.size() != 0 || sending) @(negedge clk);
-    repeat (20) @(negedge clk);
-    if (!dut.run_valid_reg) fail("the run entered the order with the row stream held");
+    check_run_held(20);
     if (walked_high == 0) fail("no walked beam at or above the new count");
     check_arrival_drops();
     $display("run of %0d slots, %0d walked (%0d at or above BEAMS %0d), frame %0d", run_slots,
              run_extra_slots, walked_high, BEAMS_AFTER, frame);
 
-    hold_ready = 0;
-    wait_outputs();
-    check_frame_count(frame + 1);
-    check_counters();
-    for (int f = 0; f < 3; f++) begin
-      send_frame(BEAMS_AFTER, 0);
-      throttle(8);
-    end
-    stop();
-    check_frame_count(frame + 1);
-    check_counters();
+    release_rows();
+    frames_then_stop(BEAMS_AFTER, 3);
   endtask
 
   task automatic send_into_run(int beam);
@@ -1452,10 +1386,7 @@ module tb_ingest;
     set_scalars(beams_old, variant == 1 ? 4'b0001 : 4'b0011, 16'h0800);
     commit();
     run();
-    for (int f = 0; f < 1020; f++) begin
-      send_frame(beams_old, 0);
-      throttle(20);
-    end
+    send_frames(beams_old, 1020, 0, 20);
     // Shadow writes, then a backlog across the boundary, then COMMIT with the backlog queued.
     // The model takes the pending state before it sees frame 1024, as the DUT will.
     hold_ready = 1;
@@ -1472,15 +1403,12 @@ module tb_ingest;
     model_pending = 1;
     for (int f = 1020; f < 1024; f++) send_frame(beams_old, 0);
     for (int f = 1024; f < 1028; f++) send_frame(3, 0);
-    while (send_q.size() != 0 || sending) @(negedge clk);
+    wait_sent();
     repeat (50) @(negedge clk);
     if (exp_q.size() < 20) fail("backlog too small for the boundary check");
     wr(`IZS_REG_CMD, `IZS_CMD_COMMIT);
     hold_ready = 0;
-    for (int f = 1028; f < 1034; f++) begin
-      send_frame(3, 0);
-      throttle(20);
-    end
+    send_frames(3, 6, 0, 20);
     stop();
     check_counters();
   endtask
@@ -1519,11 +1447,9 @@ module tb_ingest;
     if (n_missing != 9) fail($sformatf("model counts %0d missing, the merge gives 9", n_missing));
 
     wait_outputs();
-    check_frame_count(frame + 1);
-    check_counters();
+    check_frame_and_counters();
     stop();
-    check_frame_count(frame + 1);
-    check_counters();
+    check_frame_and_counters();
   endtask
 
   // STOP completes after beat 8 of the in-flight spectrum and before its last beat. That spectrum
@@ -1558,9 +1484,7 @@ module tb_ingest;
     check_counters();
 
     // drain report
-    ev_stopped = 1'b1;
-    @(negedge clk);
-    ev_stopped = 1'b0;
+    pulse_stopped();
     rd(`IZS_REG_STATUS, status);
     if (status[0]) fail("still RUNNING after the stop");
   endtask
@@ -1575,15 +1499,11 @@ module tb_ingest;
     commit();
     for (int round = 0; round < 3; round++) begin
       run();
-      for (int f = 0; f < (round == 1 ? 2 : 3); f++) begin
-        send_frame(8, 0);
-        throttle(8);
-      end
+      send_frames(8, round == 1 ? 2 : 3, 0, 8);
       if (round == 0) send_beams(0, 2);
       if (round < 2) stop_during_spectrum(round == 0 ? 3 : 0, round == 0 ? 48 : 30);
       else stop();
-      check_frame_count(frame + 1);
-      check_counters();
+      check_frame_and_counters();
     end
   endtask
 
@@ -1606,20 +1526,13 @@ module tb_ingest;
     draining = 0;
     open_frame = 0;
     model_activate(0);
-    n_short = 0;
-    n_long = 0;
-    n_bad = 0;
-    n_missing = 0;
-    n_dropped = 0;
+    clear_counts();
   endfunction
 
   // Reset in mid-traffic, then a register write and a stream beat in the first cycle after it.
   task automatic scenario_reset();
     scenario_setup_rows(4);
-    for (int f = 0; f < 6; f++) begin
-      send_frame(4, 10);
-      throttle(12);
-    end
+    send_frames(4, 6, 10, 12);
     send_frame(4, 0);
     repeat ($urandom_range(100, 600)) @(negedge clk);
     rst_n = 1'b0;
@@ -1645,10 +1558,7 @@ module tb_ingest;
     repeat (20) @(negedge clk);
     if (exp_q.size() != 0) fail("output after reset");
     scenario_setup_rows(3);
-    for (int f = 0; f < 6; f++) begin
-      send_frame(3, 20);
-      throttle(12);
-    end
+    send_frames(3, 6, 20, 12);
     stop();
     check_counters();
   endtask
