@@ -331,6 +331,24 @@ module tb_rdma;
     return c;
   endfunction
 
+  // A command of a kill, cold or wait round: no injected error, block and slots from the round.
+  function automatic cmd_t round_cmd(int uid, logic [3:0] tag, logic [5:0] beam, int round,
+                                     logic [4:0] tile, bit last_tile);
+    cmd_t c;
+    c = make_cmd(uid);
+    c.tag = tag;
+    c.beam = beam;
+    c.blk = 32'(round);
+    c.slot_prev = 2'(c.blk - 1);
+    c.slot_cur = 2'(c.blk);
+    c.tile = tile;
+    c.last_tile = last_tile;
+    c.expect_err = 0;
+    for (int g = 0; g < 256; g++) c.tile_err[g] = 0;
+    for (int t = 0; t < 32; t++) c.carry_err[t] = 0;
+    return c;
+  endfunction
+
   // COMMAND DRIVER
   // With +XIDLE the command payload is X while tc_valid is low, as the scheduler leaving reset
   // from an unknown state drives it.
@@ -716,6 +734,16 @@ module tb_rdma;
     end
   end
 
+  task automatic wait_drained();
+    while (sent_q.size() > 0 || carry_q.size() > 0 || pending_q.size() > 0) @(posedge clk);
+  endtask
+
+  // tree2 keeps both halves busy and the back end takes no carry record
+  task automatic hold_back_end(bit hold);
+    free_hold = hold;
+    cr_hold = hold;
+  endtask
+
   task automatic kill_job(logic [3:0] tag);
     kill_valid <= 1'b1;
     kill_tag   <= tag;
@@ -747,23 +775,12 @@ module tb_rdma;
       tags[j]  = 4'(j + 4 * (round % 2));
       tiles[j] = half_mode && j == 0 ? 3 : 1 + int'($urandom % 2);
       for (int k = 0; k < tiles[j]; k++) begin
-        c = make_cmd(next_uid);
-        c.tag = tags[j];
-        c.beam = 6'(j);
-        c.blk = 32'(round);
-        c.slot_prev = 2'(c.blk - 1);
-        c.slot_cur = 2'(c.blk);
-        c.tile = 5'(k);
-        c.last_tile = 0;
-        c.expect_err = 0;
-        for (int g = 0; g < 256; g++) c.tile_err[g] = 0;
-        for (int t = 0; t < 32; t++) c.carry_err[t] = 0;
+        c = round_cmd(next_uid, tags[j], 6'(j), round, 5'(k), 0);
         next_uid++;
         pending_q.push_back(c);
       end
     end
-    free_hold = 1;
-    cr_hold = 1;
+    hold_back_end(1);
     repeat (50) @(posedge clk);
     if (half_mode) begin
       // The first job's first tile is part filled, reads are in flight, and its third command
@@ -771,8 +788,7 @@ module tb_rdma;
       // command of the job was accepted.
       logic [3:0] tag;
       int stop_at;
-      free_hold = 0;
-      cr_hold = 0;
+      hold_back_end(0);
       stop_at = 600 + int'($urandom % 2400);
       while (fill_count < stop_at) @(posedge clk);
       tag = sent_q[0].tag;
@@ -794,15 +810,13 @@ module tb_rdma;
       end
       repeat (int'($urandom % 20)) @(posedge clk);
       kill_job(tag);
-      while (sent_q.size() > 0 || carry_q.size() > 0 || pending_q.size() > 0) @(posedge clk);
+      wait_drained();
       return;
     end
     if (random_mode) begin
-      free_hold = 0;
-      cr_hold = 0;
+      hold_back_end(0);
       repeat (int'($urandom % 1500)) @(posedge clk);
-      free_hold = 1;
-      cr_hold = 1;
+      hold_back_end(1);
       @(posedge clk);
     end
 
@@ -825,9 +839,8 @@ module tb_rdma;
       kills_done++;
     end
     repeat (int'($urandom % 20)) @(posedge clk);
-    free_hold = 0;
-    cr_hold = 0;
-    while (sent_q.size() > 0 || carry_q.size() > 0 || pending_q.size() > 0) @(posedge clk);
+    hold_back_end(0);
+    wait_drained();
   endtask
 
   // Each round sends a cold job of one tile and the job after it, then hard-sheds the first and
@@ -846,21 +859,11 @@ module tb_rdma;
     tag_b = tag_a + 4'd1;
     late = round % 2 == 1;
     b_tiles = 1 + int'($urandom % 2);
-    free_hold = 1;
-    cr_hold = 1;
+    hold_back_end(1);
     for (int j = 0; j < 1 + b_tiles; j++) begin
-      c = make_cmd(next_uid);
-      c.tag = j == 0 ? tag_a : tag_b;
-      c.beam = j == 0 ? 6'd0 : 6'd1;
-      c.blk = 32'(round);
-      c.slot_prev = 2'(c.blk - 1);
-      c.slot_cur = 2'(c.blk);
-      c.tile = j == 0 ? 5'd31 : 5'(j - 1);
-      c.last_tile = j == 0;
+      c = round_cmd(next_uid, j == 0 ? tag_a : tag_b, j == 0 ? 6'd0 : 6'd1, round,
+                    j == 0 ? 5'd31 : 5'(j - 1), j == 0);
       c.cold = j == 0;
-      c.expect_err = 0;
-      for (int g = 0; g < 256; g++) c.tile_err[g] = 0;
-      for (int t = 0; t < 32; t++) c.carry_err[t] = 0;
       if (j == 1) uid_b = next_uid;
       next_uid++;
       if (j == 0 || late) pending_q.push_back(c);
@@ -881,9 +884,8 @@ module tb_rdma;
     end
     repeat (int'($urandom % 20)) @(posedge clk);
     kill_job(tag_a);
-    free_hold = 0;
-    cr_hold = 0;
-    while (sent_q.size() > 0 || carry_q.size() > 0 || pending_q.size() > 0) @(posedge clk);
+    hold_back_end(0);
+    wait_drained();
     cold_mask <= 16'd0;
     @(posedge clk);
   endtask
@@ -942,18 +944,9 @@ module tb_rdma;
     wait_mask <= 16'd1 << wait_tag;
     @(posedge clk);
     for (int j = 0; j < 1 + b_tiles; j++) begin
-      c = make_cmd(next_uid);
-      c.tag = j == 0 ? tag_a : wait_tag;
-      c.beam = j == 0 ? 6'd0 : 6'(wait_beam);
-      c.blk = 32'(round);
-      c.slot_prev = 2'(c.blk - 1);
-      c.slot_cur = 2'(c.blk);
-      c.tile = j == 0 ? 5'd31 : 5'(j - 1);
-      c.last_tile = j == 0;
+      c = round_cmd(next_uid, j == 0 ? tag_a : wait_tag, j == 0 ? 6'd0 : 6'(wait_beam), round,
+                    j == 0 ? 5'd31 : 5'(j - 1), j == 0);
       c.cold = 0;
-      c.expect_err = 0;
-      for (int g = 0; g < 256; g++) c.tile_err[g] = 0;
-      for (int t = 0; t < 32; t++) c.carry_err[t] = 0;
       next_uid++;
       pending_q.push_back(c);
     end
@@ -964,7 +957,7 @@ module tb_rdma;
       wait_rounds_cold++;
     end
     wait_mask <= 16'd0;
-    while (sent_q.size() > 0 || carry_q.size() > 0 || pending_q.size() > 0) @(posedge clk);
+    wait_drained();
     cold_mask <= 16'd0;
     @(posedge clk);
     wait_cold = 0;
@@ -975,6 +968,36 @@ module tb_rdma;
     cold_mask <= 16'd1 << tag_b;
     @(posedge clk);
     hk_mask <= 16'd0;
+  endtask
+
+  // ROUNDS
+  int round_uid = 0;  // uid of the next command of a round
+
+  // Rounds of one kind, each under its own watchdog.
+  task automatic run_rounds(string kind, int rounds);
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    for (int r = 0; r < rounds; r++) begin
+      fork
+        if (kind == "wait") wait_round(r, round_uid);
+        else if (kind == "cold") cold_round(r, round_uid);
+        else kill_round(r, round_uid);
+        begin
+          repeat (200000) @(posedge clk);
+          $fatal(1, "watchdog: %s round %0d did not drain", kind, r);
+        end
+      join_any
+      disable fork;
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic end_rounds();
+    if (rd_err_events != expected_rd_err_events) errors++;
+    if (u_mem.protocol_errors != 0) errors++;
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
   endtask
 
   // RUN
@@ -1003,88 +1026,38 @@ module tb_rdma;
     wait_mode = $test$plusargs("WAIT");
     if (wait_mode) begin
       int rounds;
-      int next_uid;
       rounds = 8;
-      next_uid = 0;
       tc_gap_pct = 0;
-      repeat (5) @(posedge clk);
-      rst_n <= 1;
-      for (int r = 0; r < rounds; r++) begin
-        fork
-          wait_round(r, next_uid);
-          begin
-            repeat (200000) @(posedge clk);
-            $fatal(1, "watchdog: wait round %0d did not drain", r);
-          end
-        join_any
-        disable fork;
-      end
-      repeat (20) @(posedge clk);
+      run_rounds("wait", rounds);
       $display("rdma: %0d wait rounds (%0d released cold), %0d tiles, %0d tile reads during waits, %0d carry reads after warm releases",
                rounds, wait_rounds_cold, tiles_done, wait_tile_reads, wait_carry_after);
       if (wait_tile_reads == 0 || wait_carry_after == 0) begin
         $error("no tile read during a wait or no carry read after a release");
         errors++;
       end
-      if (rd_err_events != expected_rd_err_events) errors++;
-      if (u_mem.protocol_errors != 0) errors++;
-      if (errors == 0) $display("TEST PASSED");
-      else $fatal(1, "TEST FAILED with %0d errors", errors);
-      $finish;
+      end_rounds();
     end
     if (cold_mode) begin
       int rounds;
-      int next_uid;
       rounds = 8;
-      next_uid = 0;
       tc_gap_pct = 0;
       u_mem.ar_ready_pct = 100;
-      repeat (5) @(posedge clk);
-      rst_n <= 1;
-      for (int r = 0; r < rounds; r++) begin
-        fork
-          cold_round(r, next_uid);
-          begin
-            repeat (200000) @(posedge clk);
-            $fatal(1, "watchdog: cold round %0d did not drain", r);
-          end
-        join_any
-        disable fork;
-      end
-      repeat (20) @(posedge clk);
+      run_rounds("cold", rounds);
       $display("rdma: %0d cold rounds, %0d tiles, %0d cold records read before the mark, %0d never read",
                rounds, tiles_done, cold_read_records, cold_skip_records);
       if (cold_read_records == 0 || cold_skip_records == 0) begin
         $error("the marks did not meet both issued and unissued carry reads");
         errors++;
       end
-      if (rd_err_events != expected_rd_err_events) errors++;
-      if (u_mem.protocol_errors != 0) errors++;
-      if (errors == 0) $display("TEST PASSED");
-      else $fatal(1, "TEST FAILED with %0d errors", errors);
-      $finish;
+      end_rounds();
     end
     if (kill_mode) begin
       int rounds;
-      int next_uid;
       rounds = random_mode ? 12 : 4;
-      next_uid = 0;
       cr_ready_pct = random_mode ? 70 : 100;
       tc_gap_pct = 0;
       u_mem.ar_ready_pct = 100;
-      repeat (5) @(posedge clk);
-      rst_n <= 1;
-      for (int r = 0; r < rounds; r++) begin
-        fork
-          kill_round(r, next_uid);
-          begin
-            repeat (200000) @(posedge clk);
-            $fatal(1, "watchdog: kill round %0d did not drain", r);
-          end
-        join_any
-        disable fork;
-      end
-      repeat (20) @(posedge clk);
+      run_rounds("kill", rounds);
       $display("rdma: %0d kill rounds, %0d tiles, %0d kills, %0d read bursts", rounds, tiles_done,
                kills_done, u_mem.rd_bursts);
       if (kills_done != rounds) begin
@@ -1095,11 +1068,7 @@ module tb_rdma;
         $error("no hard shed met a command of its job on offer");
         errors++;
       end
-      if (rd_err_events != expected_rd_err_events) errors++;
-      if (u_mem.protocol_errors != 0) errors++;
-      if (errors == 0) $display("TEST PASSED");
-      else $fatal(1, "TEST FAILED with %0d errors", errors);
-      $finish;
+      end_rounds();
     end
     for (int i = 0; i < n_tiles; i++) pending_q.push_back(make_cmd(i));
     repeat (5) @(posedge clk);
