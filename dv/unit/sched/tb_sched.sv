@@ -432,6 +432,24 @@ module tb_sched;
                     int'($urandom % 100) < any_live_pct);
   endtask
 
+  // BLOCKS OF ONE STREAM
+  // A block is opened, then done with data to its end.
+  task automatic send_block(int beam, int pass, int blk, bit start_valid, int start_pos,
+                            bit any_live);
+    send_event_live(`IZS_WB_OPEN, beam, pass, blk, 0, 0, 0, 0, 0, 1);
+    send_event_live(`IZS_WB_DONE, beam, pass, blk, start_valid, start_pos, 0, 1023, 0, any_live);
+  endtask
+
+  task automatic open_blocks(int beam, int pass, int first, int last);
+    for (int m = first; m <= last; m++)
+      send_event_live(`IZS_WB_OPEN, beam, pass, m, 0, 0, 0, 0, 0, 1);
+  endtask
+
+  task automatic done_blocks(int beam, int pass, int first, int last);
+    for (int m = first; m <= last; m++)
+      send_event_live(`IZS_WB_DONE, beam, pass, m, 0, 0, 0, 1023, 0, 1);
+  endtask
+
   // OUTPUT MONITOR
   // Order of model updates in one cycle: job start seen, block event, shed and kill notices,
   // fills, job ends.
@@ -827,7 +845,24 @@ module tb_sched;
     s_blk[s]  = m + 2;
   endtask
 
-  task automatic boundary();
+  // Every stream starts while the back end is slow.
+  task automatic start_slow();
+    fill_lat = 100;
+    jc_lat = 100;
+    tc_ready_pct = 10;
+    for (int b = 0; b < MAX_BEAMS; b++) begin
+      for (int p = 0; p < 4; p++) stream_start(b, p);
+    end
+  endtask
+
+  task automatic close_streams();
+    for (int b = 0; b < MAX_BEAMS; b++) begin
+      for (int p = 0; p < 4; p++) stream_step(b, p, 1);
+    end
+  endtask
+
+  // BOUNDARY
+  task automatic boundary_pulse();
     freeze = 1;
     repeat (30) @(posedge clk);
     @(negedge clk);
@@ -835,6 +870,10 @@ module tb_sched;
     @(negedge clk);
     ing_boundary = 0;
     boundary_model();
+  endtask
+
+  task automatic boundary();
+    boundary_pulse();
     repeat (120) @(posedge clk);
     freeze = 0;
   endtask
@@ -862,11 +901,7 @@ module tb_sched;
     fence_q_tag.delete();
     fence_q_err.delete();
     fence_q_due.delete();
-    for (int i = 0; i < 16; i++) begin
-      tag_job[i]  = -1;
-      tag_open[i] = 0;
-      tag_owed[i] = 0;
-    end
+    clear_tags();
     for (int i = 0; i < STREAMS; i++) begin
       hist[i].valid = 0;
       cold_pending[i] = 0;
@@ -882,6 +917,14 @@ module tb_sched;
       end
     join_none
   endtask
+
+  function automatic void clear_tags();
+    for (int i = 0; i < 16; i++) begin
+      tag_job[i]  = -1;
+      tag_open[i] = 0;
+      tag_owed[i] = 0;
+    end
+  endfunction
 
   task automatic wait_idle(int limit);
     int n = 0;
@@ -903,15 +946,29 @@ module tb_sched;
     return 1;
   endfunction
 
-  // STOP with unit k still busy (or none for k < 0): STOPPING and DRAINED must wait for the
-  // scheduler's own jobs and for that unit, and STOPPED must follow within two cycles.
-  task automatic stop_drain(int k);
-    int n;
+  // STOP, with unit k made busy in the same cycle (none for k < 0).
+  task automatic stop_request(int k);
     @(negedge clk);
     if (k >= 0) unit_busy[k] = 1'b1;
     cfg_stop_req = 1;
     @(negedge clk);
     cfg_stop_req = 0;
+  endtask
+
+  task automatic wait_stopped();
+    int n;
+    n = 0;
+    while (!ev_stopped && n < 4) begin
+      @(posedge clk);
+      n++;
+    end
+  endtask
+
+  // STOP with unit k still busy (or none for k < 0): STOPPING and DRAINED must wait for the
+  // scheduler's own jobs and for that unit, and STOPPED must follow within two cycles.
+  task automatic stop_drain(int k);
+    int n;
+    stop_request(k);
     n = 0;
     while (!(model_empty() && k >= 0 && n > 300) && !(k < 0 && ev_stopped) && n < 400000) begin
       @(posedge clk);
@@ -940,11 +997,7 @@ module tb_sched;
     end else begin
       @(negedge clk);
       unit_busy[k] = 1'b0;
-      n = 0;
-      while (!ev_stopped && n < 4) begin
-        @(posedge clk);
-        n++;
-      end
+      wait_stopped();
       if (!ev_stopped) begin
         $error("no STOPPED within two cycles of unit %0d going idle", k);
         errors++;
@@ -975,11 +1028,7 @@ module tb_sched;
     void'($value$plusargs("FENCE_LAT=%d", fence_lat));
     void'($value$plusargs("FENCE_VAR=%d", fence_var));
     void'($value$plusargs("FENCE_ERR=%d", fence_err_pct));
-    for (int i = 0; i < 16; i++) begin
-      tag_job[i]  = -1;
-      tag_open[i] = 0;
-      tag_owed[i] = 0;
-    end
+    clear_tags();
     for (int i = 0; i < STREAMS; i++) begin
       s_blk[i] = $urandom % 6;
       s_live[i] = 0;
@@ -1034,14 +1083,11 @@ module tb_sched;
           any_live_pct = 100;
 
           // a skipped job between two searched ones: no tiles, and the job after it starts cold
-          send_event_live(`IZS_WB_OPEN, 1, 0, 10, 0, 0, 0, 0, 0, 1);
-          send_event_live(`IZS_WB_DONE, 1, 0, 10, 1, 37, 0, 1023, 0, 1);
+          send_block(1, 0, 10, 1, 37, 1);
           wait_idle(50000);
-          send_event_live(`IZS_WB_OPEN, 1, 0, 11, 0, 0, 0, 0, 0, 1);
-          send_event_live(`IZS_WB_DONE, 1, 0, 11, 0, 0, 0, 1023, 0, 0);
+          send_block(1, 0, 11, 0, 0, 0);
           wait_idle(50000);
-          send_event_live(`IZS_WB_OPEN, 1, 0, 12, 0, 0, 0, 0, 0, 1);
-          send_event_live(`IZS_WB_DONE, 1, 0, 12, 0, 0, 0, 1023, 0, 1);
+          send_block(1, 0, 12, 0, 0, 1);
           wait_idle(50000);
           if (skipped_seen != 1) begin
             $error("skipped job not started once: %0d", skipped_seen);
@@ -1050,27 +1096,23 @@ module tb_sched;
 
           // kill while the descriptor is still on offer: no tile accepted
           jd_hold = 1;
-          send_event_live(`IZS_WB_OPEN, 2, 0, 20, 0, 0, 0, 0, 0, 1);
-          send_event_live(`IZS_WB_DONE, 2, 0, 20, 1, 5, 0, 1023, 0, 1);
+          send_block(2, 0, 20, 1, 5, 1);
           while (!jd_valid) @(posedge clk);
-          for (int m = 21; m <= 23; m++) send_event_live(`IZS_WB_OPEN, 2, 0, m, 0, 0, 0, 0, 0, 1);
+          open_blocks(2, 0, 21, 23);
           repeat (50) @(posedge clk);
           jd_hold = 0;
-          for (int m = 21; m <= 23; m++)
-            send_event_live(`IZS_WB_DONE, 2, 0, m, 0, 0, 0, 1023, 0, 1);
+          done_blocks(2, 0, 21, 23);
           wait_idle(100000);
 
           // kill after five tiles were taken and a sixth is on offer
           tc_budget = 5;
-          send_event_live(`IZS_WB_OPEN, 2, 1, 30, 0, 0, 0, 0, 0, 1);
-          send_event_live(`IZS_WB_DONE, 2, 1, 30, 1, 9, 0, 1023, 0, 1);
+          send_block(2, 1, 30, 1, 9, 1);
           while (tc_budget != 0) @(posedge clk);
           repeat (20) @(posedge clk);
-          for (int m = 31; m <= 33; m++) send_event_live(`IZS_WB_OPEN, 2, 1, m, 0, 0, 0, 0, 0, 1);
+          open_blocks(2, 1, 31, 33);
           repeat (50) @(posedge clk);
           tc_budget = -1;
-          for (int m = 31; m <= 33; m++)
-            send_event_live(`IZS_WB_DONE, 2, 1, m, 0, 0, 0, 1023, 0, 1);
+          done_blocks(2, 1, 31, 33);
           wait_idle(100000);
           if (kills_zero != 1 || kills_some != 1) begin
             $error("kills with no tile %0d and with tiles %0d, one each expected", kills_zero,
@@ -1106,21 +1148,17 @@ module tb_sched;
           fill_lat = 30;
           jc_lat = 50;
           for (int m = 0; m < 15; m++) begin
-            send_event_live(`IZS_WB_OPEN, 4, 0, m, 0, 0, 0, 0, 0, 1);
-            send_event_live(`IZS_WB_DONE, 4, 0, m, m == 0, 12, 0, 1023, 0, 1);
+            send_block(4, 0, m, m == 0, 12, 1);
             wait_idle(50000);
           end
           jd_hold = 1;
-          send_event_live(`IZS_WB_OPEN, 4, 0, 15, 0, 0, 0, 0, 0, 1);
-          send_event_live(`IZS_WB_DONE, 4, 0, 15, 0, 0, 0, 1023, 0, 0);
+          send_block(4, 0, 15, 0, 0, 0);
           while (!jd_valid) @(posedge clk);
-          send_event_live(`IZS_WB_OPEN, 4, 0, 16, 0, 0, 0, 0, 0, 1);
-          send_event_live(`IZS_WB_DONE, 4, 0, 16, 0, 0, 0, 1023, 0, 1);
-          for (int m = 17; m <= 20; m++) send_event_live(`IZS_WB_OPEN, 4, 0, m, 0, 0, 0, 0, 0, 1);
+          send_block(4, 0, 16, 0, 0, 1);
+          open_blocks(4, 0, 17, 20);
           repeat (50) @(posedge clk);
           jd_hold = 0;
-          for (int m = 17; m <= 20; m++)
-            send_event_live(`IZS_WB_DONE, 4, 0, m, 0, 0, 0, 1023, 0, 1);
+          done_blocks(4, 0, 17, 20);
           wait_idle(100000);
           if (skipped_seen != 1 || sheds_seen == 0) begin
             $error("skipped %0d and sheds %0d: one skip and a shed expected", skipped_seen,
@@ -1138,13 +1176,11 @@ module tb_sched;
 
           // four blocks open once, with the back end idle
           for (int m = 0; m < 5; m++) begin
-            send_event_live(`IZS_WB_OPEN, 3, 0, m, 0, 0, 0, 0, 0, 1);
-            send_event_live(`IZS_WB_DONE, 3, 0, m, m == 0, 20, 0, 1023, 0, 1);
+            send_block(3, 0, m, m == 0, 20, 1);
             wait_idle(50000);
           end
-          for (int m = 5; m <= 8; m++) send_event_live(`IZS_WB_OPEN, 3, 0, m, 0, 0, 0, 0, 0, 1);
-          for (int m = 5; m <= 8; m++)
-            send_event_live(`IZS_WB_DONE, 3, 0, m, 0, 0, 0, 1023, 0, 1);
+          open_blocks(3, 0, 5, 8);
+          done_blocks(3, 0, 5, 8);
           wait_idle(100000);
           if (doomed_sheds != 1) begin
             $error("%0d releases shed after four open blocks, one expected", doomed_sheds);
@@ -1152,19 +1188,16 @@ module tb_sched;
           end
 
           // four deep for a stretch on pass 3, then back to one
-          send_event_live(`IZS_WB_OPEN, 6, 3, 40, 0, 0, 0, 0, 0, 1);
-          send_event_live(`IZS_WB_DONE, 6, 3, 40, 1, 100, 0, 1023, 0, 1);
+          send_block(6, 3, 40, 1, 100, 1);
           wait_idle(50000);
-          for (int m = 41; m <= 44; m++) send_event_live(`IZS_WB_OPEN, 6, 3, m, 0, 0, 0, 0, 0, 1);
+          open_blocks(6, 3, 41, 44);
           for (int m = 45; m <= 50; m++) begin
             send_event_live(`IZS_WB_DONE, 6, 3, m - 4, 0, 0, 0, 1023, 0, 1);
             send_event_live(`IZS_WB_OPEN, 6, 3, m, 0, 0, 0, 0, 0, 1);
           end
-          for (int m = 47; m <= 50; m++)
-            send_event_live(`IZS_WB_DONE, 6, 3, m, 0, 0, 0, 1023, 0, 1);
+          done_blocks(6, 3, 47, 50);
           for (int m = 51; m <= 53; m++) begin
-            send_event_live(`IZS_WB_OPEN, 6, 3, m, 0, 0, 0, 0, 0, 1);
-            send_event_live(`IZS_WB_DONE, 6, 3, m, 0, 0, 0, 1023, 0, 1);
+            send_block(6, 3, m, 0, 0, 1);
           end
           wait_idle(100000);
 
@@ -1181,12 +1214,10 @@ module tb_sched;
 
           // the writer opens block n+4 before the DONE of block n, which loses both its own
           // buffer and its overlap
-          send_event_live(`IZS_WB_OPEN, 2, 2, 90, 0, 0, 0, 0, 0, 1);
-          send_event_live(`IZS_WB_DONE, 2, 2, 90, 1, 8, 0, 1023, 0, 1);
+          send_block(2, 2, 90, 1, 8, 1);
           wait_idle(50000);
-          for (int m = 91; m <= 95; m++) send_event_live(`IZS_WB_OPEN, 2, 2, m, 0, 0, 0, 0, 0, 1);
-          for (int m = 91; m <= 95; m++)
-            send_event_live(`IZS_WB_DONE, 2, 2, m, 0, 0, 0, 1023, 0, 1);
+          open_blocks(2, 2, 91, 95);
+          done_blocks(2, 2, 91, 95);
           wait_idle(100000);
           if (doomed_sheds != 11) begin
             $error("%0d releases shed after a buffer reopened before its DONE, 11 expected",
@@ -1244,8 +1275,7 @@ module tb_sched;
           end
           stop_drain(-1);
           for (int k = 0; k < 9; k++) begin
-            send_event_live(`IZS_WB_OPEN, k % MAX_BEAMS, k % 4, 200 + 8 * k, 0, 0, 0, 0, 0, 1);
-            send_event_live(`IZS_WB_DONE, k % MAX_BEAMS, k % 4, 200 + 8 * k, 1, 0, 0, 1023, 0, 1);
+            send_block(k % MAX_BEAMS, k % 4, 200 + 8 * k, 1, 0, 1);
             stop_drain(k);
           end
           if (stops_checked != 10) begin
@@ -1263,16 +1293,13 @@ module tb_sched;
             int m;
             m = 10 * round + 5;
             tc_budget = 3;
-            send_event_live(`IZS_WB_OPEN, 5, round, m, 0, 0, 0, 0, 0, 1);
-            send_event_live(`IZS_WB_DONE, 5, round, m, 1, 17, 0, 1023, 0, 1);
+            send_block(5, round, m, 1, 17, 1);
             while (tc_budget != 0) @(posedge clk);
             repeat (20 + round * 300) @(posedge clk);
-            for (int n = m + 1; n <= m + 3; n++)
-              send_event_live(`IZS_WB_OPEN, 5, round, n, 0, 0, 0, 0, 0, 1);
+            open_blocks(5, round, m + 1, m + 3);
             repeat (30) @(posedge clk);
             tc_budget = -1;
-            for (int n = m + 1; n <= m + 3; n++)
-              send_event_live(`IZS_WB_DONE, 5, round, n, 0, 0, 0, 1023, 0, 1);
+            done_blocks(5, round, m + 1, m + 3);
             wait_idle(200000);
           end
           if (hk_seen != 3 || late_taken != 3 || kills_some != 3) begin
@@ -1294,20 +1321,16 @@ module tb_sched;
             int next;
             m = 10 * round + 5;
             p = round % 4;
-            send_event_live(`IZS_WB_OPEN, 6, p, m, 0, 0, 0, 0, 0, 1);
-            send_event_live(`IZS_WB_DONE, 6, p, m, 1, 17, 0, 1023, 0, 1);
-            send_event_live(`IZS_WB_OPEN, 6, p, m + 1, 0, 0, 0, 0, 0, 1);
-            send_event_live(`IZS_WB_DONE, 6, p, m + 1, 0, 0, 0, 1023, 0, 1);
+            send_block(6, p, m, 1, 17, 1);
+            send_block(6, p, m + 1, 0, 0, 1);
             next = -1;
             while (next < 0 || jobs[next].state != J_DISPATCHED) begin
               @(posedge clk);
               next = find_job(6, p, m + 1);
             end
             repeat ($urandom % 40) @(posedge clk);
-            for (int n = m + 2; n <= m + 3; n++)
-              send_event_live(`IZS_WB_OPEN, 6, p, n, 0, 0, 0, 0, 0, 1);
-            for (int n = m + 2; n <= m + 3; n++)
-              send_event_live(`IZS_WB_DONE, 6, p, n, 0, 0, 0, 1023, 0, 1);
+            open_blocks(6, p, m + 2, m + 3);
+            done_blocks(6, p, m + 2, m + 3);
             wait_idle(200000);
           end
           if (late_colds != 5 || hk_seen != 5) begin
@@ -1336,12 +1359,10 @@ module tb_sched;
               fence_lat = 20000;
               fence_var = 0;
             end
-            send_event_live(`IZS_WB_OPEN, b, p, m, 0, 0, 0, 0, 0, 1);
-            send_event_live(`IZS_WB_DONE, b, p, m, 1, 17, 0, 1023, 0, 1);
+            send_block(b, p, m, 1, 17, 1);
             if (round % 2 == 1) wait_idle(400000);
             for (int n = m + 1; n <= m + 3; n++) begin
-              send_event_live(`IZS_WB_OPEN, b, p, n, 0, 0, 0, 0, 0, 1);
-              send_event_live(`IZS_WB_DONE, b, p, n, 0, 0, 0, 1023, 0, 1);
+              send_block(b, p, n, 0, 0, 1);
             end
             wait_idle(400000);
           end
@@ -1360,11 +1381,9 @@ module tb_sched;
             int shed_before;
             m = 10 * round;
             tc_budget = 3 + 4 * round;
-            send_event_live(`IZS_WB_OPEN, 2, round, m, 0, 0, 0, 0, 0, 1);
-            send_event_live(`IZS_WB_DONE, 2, round, m, 1, 17, 0, 1023, 0, 1);
+            send_block(2, round, m, 1, 17, 1);
             for (int n = m + 1; n <= m + 2; n++) begin
-              send_event_live(`IZS_WB_OPEN, 2, round, n, 0, 0, 0, 0, 0, 1);
-              send_event_live(`IZS_WB_DONE, 2, round, n, 0, 0, 0, 1023, 0, 1);
+              send_block(2, round, n, 0, 0, 1);
             end
             while (tc_budget != 0) @(posedge clk);
             repeat (20) @(posedge clk);
@@ -1375,8 +1394,7 @@ module tb_sched;
                 int n;
                 while (!st_stopping) @(posedge clk);
                 repeat (50 * round) @(posedge clk);
-                send_event_live(`IZS_WB_OPEN, 2, round, m + 3, 0, 0, 0, 0, 0, 1);
-                send_event_live(`IZS_WB_OPEN, 2, round, m + 4, 0, 0, 0, 0, 0, 1);
+                open_blocks(2, round, m + 3, m + 4);
                 n = 0;
                 while (sheds_seen - shed_before < 2 && n < 100) begin
                   @(posedge clk);
@@ -1401,33 +1419,20 @@ module tb_sched;
         end else if (scenario == "stop_walk") begin
           // STOP one cycle after a boundary that finds overdue beams. The boundary's soft shed
           // walks on in STOPPING, and STOP then closes every open block.
-          fill_lat = 100;
-          jc_lat = 100;
-          tc_ready_pct = 10;
-          for (int b = 0; b < MAX_BEAMS; b++) begin
-            for (int p = 0; p < 4; p++) stream_start(b, p);
-          end
+          start_slow();
           for (int r = 0; r < 2; r++) begin
             boundary();
             for (int b = 0; b < MAX_BEAMS; b++) stream_step(b, $urandom % 4, 0);
             repeat (500) @(posedge clk);
           end
-          freeze = 1;
-          repeat (30) @(posedge clk);
-          @(negedge clk);
-          ing_boundary = 1;
-          @(negedge clk);
-          ing_boundary = 0;
-          boundary_model();
+          boundary_pulse();
           fork
             stop_drain(-1);
             begin
               repeat (120) @(posedge clk);
               tc_ready_pct = 100;
               freeze = 0;
-              for (int b = 0; b < MAX_BEAMS; b++) begin
-                for (int p = 0; p < 4; p++) stream_step(b, p, 1);
-              end
+              close_streams();
             end
           join
           if (stopping_sheds == 0 || stops_checked != 1) begin
@@ -1447,12 +1452,7 @@ module tb_sched;
           end
         end else begin
           // soft shed: ages cross two boundaries while the back end is slow
-          fill_lat = 100;
-          jc_lat = 100;
-          tc_ready_pct = 10;
-          for (int b = 0; b < MAX_BEAMS; b++) begin
-            for (int p = 0; p < 4; p++) stream_start(b, p);
-          end
+          start_slow();
           for (int r = 0; r < 5; r++) begin
             boundary();
             for (int b = 0; b < MAX_BEAMS; b++) begin
@@ -1462,31 +1462,19 @@ module tb_sched;
           end
           tc_ready_pct = 100;
         end
-        for (int b = 0; b < MAX_BEAMS; b++) begin
-          for (int p = 0; p < 4; p++) stream_step(b, p, 1);
-        end
+        close_streams();
         wait_idle(200000);
 
         // stop with nothing left: STOPPING for one cycle, then STOPPED
-        @(negedge clk);
-        cfg_stop_req = 1;
-        @(negedge clk);
-        cfg_stop_req = 0;
+        stop_request(-1);
         if (!st_stopping) begin
           $error("STOPPING not shown after STOP");
           errors++;
         end
-        begin
-          int n;
-          n = 0;
-          while (!ev_stopped && n < 4) begin
-            @(posedge clk);
-            n++;
-          end
-          if (!ev_stopped) begin
-            $error("no STOPPED event after a drained STOP");
-            errors++;
-          end
+        wait_stopped();
+        if (!ev_stopped) begin
+          $error("no STOPPED event after a drained STOP");
+          errors++;
         end
       end
       begin
