@@ -265,6 +265,18 @@ module tb_regs;
     end
   endtask
 
+  task automatic write_read(input [15:0] addr, input [31:0] data, input bit expect_err,
+                            input [31:0] expect_data);
+    wr(addr, data, expect_err);
+    rd(addr, expect_data, 0);
+  endtask
+
+  // a read and a write that both end in PSLVERR
+  task automatic check_refused(input [15:0] addr);
+    rd(addr, 32'h0, 1);
+    wr(addr, 32'h1, 1);
+  endtask
+
   // MODEL HELPERS
   function automatic bit [31:0] status_expect(input bit busy);
     return {27'h0, st_drained, st_stopping, busy, model_pending, model_running};
@@ -291,6 +303,26 @@ module tb_regs;
     model_pending = 1'b0;
     activations++;
     irq_expect[`IZS_IRQ_COMMIT_DONE] = 1'b1;
+  endtask
+
+  task automatic model_commit();
+    model_pending = 1'b1;
+    model_activate();
+  endtask
+
+  // EVENT AND BOUNDARY PULSES
+  task automatic pulse_stopped();
+    @(negedge clk);
+    ev_stopped = 1'b1;
+    @(negedge clk);
+    ev_stopped = 1'b0;
+  endtask
+
+  task automatic pulse_boundary();
+    @(negedge clk);
+    ing_boundary = 1'b1;
+    @(negedge clk);
+    ing_boundary = 1'b0;
   endtask
 
   // ACTIVE TABLES THROUGH THE INGEST PORT
@@ -421,8 +453,7 @@ module tb_regs;
       fail($sformatf("COMMIT after reset waited %0d cycles, expected the clear (768..4096)", waits
            ));
     end
-    model_pending = 1'b1;
-    model_activate();
+    model_commit();
     rd_value(`IZS_REG_STATUS, status);
     if (status[1]) fail("COMMIT_PENDING set after an idle COMMIT");
     wait_table_idle(busy);
@@ -434,35 +465,25 @@ module tb_regs;
     // one wait state for registers
     rd(`IZS_REG_ID, `IZS_ID_VALUE, 0);
     if (last_waits != 1) fail($sformatf("register read took %0d wait states", last_waits));
-    wr(`IZS_REG_CTRL, 32'hFFFF_FFFF, 0);
-    rd(`IZS_REG_CTRL, 32'h000E_FF01, 0);
+    write_read(`IZS_REG_CTRL, 32'hFFFF_FFFF, 0, 32'h000E_FF01);
     ctrl_shadow = 32'h000E_FF01;
-    wr(`IZS_REG_BEAMS, 32'd64, 0);
-    rd(`IZS_REG_BEAMS, 32'd64, 0);
-    wr(`IZS_REG_BEAMS, 32'd65, 1);
-    rd(`IZS_REG_BEAMS, 32'd64, 0);
+    write_read(`IZS_REG_BEAMS, 32'd64, 0, 32'd64);
+    write_read(`IZS_REG_BEAMS, 32'd65, 1, 32'd64);
     // the whole word is compared with MAX_BEAMS
     wr(`IZS_REG_BEAMS, 32'h80, 1);
     wr(`IZS_REG_BEAMS, 32'h1_0005, 1);
     wr(`IZS_REG_BEAMS, 32'h8000_0040, 1);
-    wr(`IZS_REG_BEAMS, 32'hFFFF_FFC0, 1);
-    rd(`IZS_REG_BEAMS, 32'd64, 0);
-    wr(`IZS_REG_BEAMS, 32'd0, 0);
-    rd(`IZS_REG_BEAMS, 32'd0, 0);
+    write_read(`IZS_REG_BEAMS, 32'hFFFF_FFC0, 1, 32'd64);
+    write_read(`IZS_REG_BEAMS, 32'd0, 0, 32'd0);
     wr(`IZS_REG_BEAMS, 32'd7, 0);
     beams_shadow = 7;
-    wr(`IZS_REG_PASS_EN, 32'hFFFF_FFF5, 0);
-    rd(`IZS_REG_PASS_EN, 32'h5, 0);
+    write_read(`IZS_REG_PASS_EN, 32'hFFFF_FFF5, 0, 32'h5);
     pass_shadow = 5;
-    wr(`IZS_REG_SNR_THR, 32'h1234_0A80, 0);
-    rd(`IZS_REG_SNR_THR, 32'h0A80, 0);
+    write_read(`IZS_REG_SNR_THR, 32'h1234_0A80, 0, 32'h0A80);
     snr_shadow = 32'h0A80;
-    wr(`IZS_REG_MEM_BASE_LO, 32'hDEAD_BEEF, 0);
-    rd(`IZS_REG_MEM_BASE_LO, 32'hDEAD_B000, 0);
-    wr(`IZS_REG_MEM_BASE_HI, 32'hFFFF_FFA5, 0);
-    rd(`IZS_REG_MEM_BASE_HI, 32'hA5, 0);
-    wr(`IZS_REG_IRQ_ENABLE, 32'hFFFF_FFFF, 0);
-    rd(`IZS_REG_IRQ_ENABLE, 32'h7F, 0);
+    write_read(`IZS_REG_MEM_BASE_LO, 32'hDEAD_BEEF, 0, 32'hDEAD_B000);
+    write_read(`IZS_REG_MEM_BASE_HI, 32'hFFFF_FFA5, 0, 32'hA5);
+    write_read(`IZS_REG_IRQ_ENABLE, 32'hFFFF_FFFF, 0, 32'h7F);
     wr(`IZS_REG_IRQ_ENABLE, 32'h0, 0);
     ing_frame = 48'hABCD_1234_5678;
     rd(`IZS_REG_FRAME_LO, 32'h1234_5678, 0);
@@ -521,17 +542,14 @@ module tb_regs;
   task automatic test_errors();
     bit [31:0] value;
     // unmapped and holes
-    rd(16'h001C, 32'h0, 1);
-    wr(16'h001C, 32'h1, 1);
+    check_refused(16'h001C);
     rd(16'h0038, 32'h0, 1);
     rd(16'h003C, 32'h0, 1);
     rd(16'h007C, 32'h0, 1);
     rd(16'h0100, 32'h0, 1);
     rd(16'h0FFC, 32'h0, 1);
-    rd(16'h1C00, 32'h0, 1);
-    wr(16'h1C00, 32'h1, 1);
-    rd(16'h2000 + 4 * MASK_WORDS, 32'h0, 1);
-    wr(16'h2000 + 4 * MASK_WORDS, 32'h1, 1);
+    check_refused(16'h1C00);
+    check_refused(16'h2000 + 4 * MASK_WORDS);
     rd(16'h4000, 32'h0, 1);
     rd(16'hFFFC, 32'h0, 1);
     rd(16'h0006, 32'h0, 1);
@@ -580,8 +598,7 @@ module tb_regs;
     check_active_tables(100);
     // idle COMMIT activates at once
     wr(`IZS_REG_CMD, `IZS_CMD_COMMIT, 0);
-    model_pending = 1'b1;
-    model_activate();
+    model_commit();
     @(negedge clk);
     if (cfg_beams !== beams_shadow[6:0] || cfg_pass_en !== pass_shadow[3:0] ||
         cfg_snr_thr !== snr_shadow[15:0] || cfg_zdm_en !== ctrl_shadow[0] ||
@@ -626,15 +643,13 @@ module tb_regs;
     remap_shadow[5] = 10'h155;
     beams_shadow = 3;
     wr(`IZS_REG_CMD, `IZS_CMD_COMMIT, 0);
-    model_pending = 1'b1;
-    model_activate();
+    model_commit();
     apb(1'b1, `IZS_REG_CMD, `IZS_CMD_COMMIT, unused, err);
     if (err) fail("second idle COMMIT refused");
     if (last_waits < 700 || last_waits > TABLE_BOUND) begin
       fail($sformatf("second COMMIT waited %0d cycles, not the refill", last_waits));
     end
-    model_pending = 1'b1;
-    model_activate();
+    model_commit();
     // table accesses during the refill wait for it, then take at most two wait states
     rd(16'(`IZS_REG_REMAP_BASE + 4 * 5), 32'h155, 0);
     if (last_waits < 700)
@@ -686,10 +701,7 @@ module tb_regs;
     if (cfg_pass_en !== pass_active[3:0]) fail("pending COMMIT activated without a boundary");
     // boundary
     pulses_before = cfg_activate_pulses;
-    @(negedge clk);
-    ing_boundary = 1'b1;
-    @(negedge clk);
-    ing_boundary = 1'b0;
+    pulse_boundary();
     if (cfg_activate !== 1'b1) fail("cfg_activate not in the cycle after ing_boundary");
     model_activate();
     if (cfg_pass_en !== 4'b0011 || cfg_pass_en_old !== pass_before[3:0] ||
@@ -712,10 +724,7 @@ module tb_regs;
     if (cfg_activate !== 1'b0) fail("cfg_activate longer than a cycle");
     wait_table_idle(busy);
     // a boundary without a pending COMMIT does nothing
-    @(negedge clk);
-    ing_boundary = 1'b1;
-    @(negedge clk);
-    ing_boundary = 1'b0;
+    pulse_boundary();
     if (cfg_activate !== 1'b0) fail("activation without COMMIT");
     if (cfg_activate_pulses != pulses_before + 1) fail("activation count at the boundary");
     // STOP, then drained
@@ -725,10 +734,7 @@ module tb_regs;
       fail($sformatf("STATUS stopping %h", value));
     wr(`IZS_REG_CMD, `IZS_CMD_RUN, 1);
     wr(`IZS_REG_CMD, `IZS_CMD_STOP, 1);
-    @(negedge clk);
-    ev_stopped = 1'b1;
-    @(negedge clk);
-    ev_stopped = 1'b0;
+    pulse_stopped();
     model_running = 1'b0;
     irq_expect[`IZS_IRQ_STOPPED] = 1'b1;
     st_drained = 1'b1;
@@ -793,8 +799,7 @@ module tb_regs;
     // a clear meeting an event leaves 1
     write_with_event(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_CAND), 32'h0, `IZS_CNT_CAND, 0);
     rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_CAND), 32'h1, 0);
-    wr(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_CAND), 32'hFFFF, 0);
-    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_CAND), 32'h0, 0);
+    write_read(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_CAND), 32'hFFFF, 0, 32'h0);
     // saturation from a preset near the top
     @(negedge clk);
     dut.count_reg[`IZS_CNT_STORM] = 32'hFFFF_FFFD;
@@ -807,16 +812,12 @@ module tb_regs;
     rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_STORM), 32'hFFFF_FFFF, 0);
     wr(`IZS_REG_IRQ_STATUS, 32'h7F, 0);
     // cycles counter runs while RUNNING
-    wr(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_CYCLES), 32'h0, 0);
-    rd(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_CYCLES), 32'h0, 0);
+    write_read(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_CYCLES), 32'h0, 0, 32'h0);
     wr(`IZS_REG_CMD, `IZS_CMD_RUN, 0);
     rd_value(16'(`IZS_REG_CNT_BASE + 4 * `IZS_CNT_CYCLES), value);
     if (value == 0 || value > 10) fail($sformatf("CNT_CYCLES %0d shortly after RUN", value));
     wr(`IZS_REG_CMD, `IZS_CMD_STOP, 0);
-    @(negedge clk);
-    ev_stopped = 1'b1;
-    @(negedge clk);
-    ev_stopped = 1'b0;
+    pulse_stopped();
     wr(`IZS_REG_IRQ_STATUS, 32'h7F, 0);
   endtask
 
