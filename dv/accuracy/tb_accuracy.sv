@@ -102,14 +102,10 @@ module tb_accuracy;
 
   izs_tb_axi_mem memory;
   longint cycle = 0;
-  int errors = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic void fail(string msg);
-    errors++;
-    $error("%s", msg);
-  endfunction
+  `include "izs_acc_common.svh"
 
   // REGISTER ACCESS
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
@@ -143,10 +139,6 @@ module tb_accuracy;
   endtask
 
   // RECORDS
-  integer records_fd;
-  longint record_count = 0;
-  longint summary_count = 0;
-
   always @(posedge clk) begin
     if (rif.rst_n === 1'b1 && cand_tvalid === 1'b1 && cand_tready === 1'b1) begin
       $fdisplay(records_fd, "%0d %h %0d", cycle, cand_tdata, cand_tlast);
@@ -156,45 +148,6 @@ module tb_accuracy;
       if (cand_tlast !== cand_tdata[`IZS_FLAG_SUMMARY]) fail("TLAST does not mark a summary");
     end
   end
-
-  // STIMULUS
-  int beams;
-  int pass_en;
-  int snr_thr;
-  longint frames;
-  int remap[CHANNELS];
-  logic [31:0] mask[][24];
-
-  task automatic read_header(string path);
-    integer fd;
-    string key;
-    int value;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
-    forever begin
-      if ($fscanf(fd, "%s", key) != 1) $fatal(1, "%s ends without 'end'", path);
-      if (key == "end") break;
-      case (key)
-        "beams": void'($fscanf(fd, "%d", beams));
-        "pass_en": void'($fscanf(fd, "%d", pass_en));
-        "snr_thr": void'($fscanf(fd, "%d", snr_thr));
-        "frames": void'($fscanf(fd, "%d", frames));
-        "remap":
-        for (int c = 0; c < CHANNELS; c++)
-        if ($fscanf(fd, "%d", remap[c]) != 1) $fatal(1, "short REMAP in %s", path);
-        "mask": begin
-          mask = new[beams];
-          for (int b = 0; b < beams; b++)
-          for (int w = 0; w < 24; w++)
-          if ($fscanf(fd, "%h", value) != 1) $fatal(1, "short MASK in %s", path);
-          else mask[b][w] = value;
-        end
-        default: $fatal(1, "unknown key '%s' in %s", key, path);
-      endcase
-    end
-    $fclose(fd);
-    if (beams < 1 || beams > MAX_BEAMS) $fatal(1, "beam count %0d", beams);
-  endtask
 
   task automatic configure();
     logic [31:0] status;
@@ -282,8 +235,7 @@ module tb_accuracy;
       $fdisplay(fd, "%s %0d", names[i], value);
       $display("counter %s %0d", names[i], value);
     end
-    $fdisplay(fd, "records %0d", record_count);
-    $fdisplay(fd, "summaries %0d", summary_count);
+    write_record_counts(fd);
     $fclose(fd);
   endtask
 
@@ -294,16 +246,13 @@ module tb_accuracy;
     longint max_cycles;
     logic [31:0] status;
 
-    if (!$value$plusargs("STIM=%s", stim))
-      $fatal(1, "+STIM=<folder of stim.hdr and stim.bin> is required");
-    read_header({stim, "/stim.hdr"});
+    stim = stimulus_folder();
 
     // One beam slot of a 64-beam frame per spectrum (31,457 cycles / 64), the rate the
     // engine's budget is sized for. Faster pacing is allowed to drop spectra.
     if (!$value$plusargs("FRAME_CYCLES=%d", frame_cycles)) frame_cycles = 492 * beams;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 400_000_000;
-    records_fd = $fopen({stim, "/records.txt"}, "w");
-    if (records_fd == 0) $fatal(1, "cannot write %s/records.txt", stim);
+    open_records(stim);
 
     memory = new(axi, rif);
     memory.latency = 200;
@@ -356,9 +305,6 @@ module tb_accuracy;
     $display("memory: %0d writes, %0d reads, most reads outstanding %0d", memory.writes,
              memory.reads, memory.max_outstanding);
     if (memory.errors != 0) fail($sformatf("%0d memory protocol errors", memory.errors));
-    if (summary_count == 0) fail("no summary record");
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_run();
   end
 endmodule

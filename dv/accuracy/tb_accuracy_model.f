@@ -1,2 +1,3 @@
++incdir+dv/accuracy
 dv/model/izs_model_pkg.sv
 dv/accuracy/tb_accuracy_model.sv

@@ -3,62 +3,17 @@ module tb_accuracy_model;
   import izs_model_pkg::*;
 
   localparam int MAX_BEAMS = 8;
+  localparam int CHANNELS = Channels;
 
   izs_model model;
-  integer records_fd;
   integer level2_fd = 0;
   logic [31:0] level2_tiles = 32'h8001_0001;  // tiles 0, 16 and 31
   longint level2_count = 0;
-  longint record_count = 0;
-  longint summary_count = 0;
   longint candidate_count = 0;
   longint storm_count = 0;
   longint job_count = 0;
-  int errors = 0;
 
-  // STIMULUS
-  int beams;
-  int pass_en;
-  int snr_thr;
-  longint frames;
-  int remap[Channels];
-  logic [31:0] mask[][24];
-
-  function automatic void fail(string msg);
-    errors++;
-    $error("%s", msg);
-  endfunction
-
-  function automatic void read_header(string path);
-    integer fd;
-    string key;
-    int value;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
-    forever begin
-      if ($fscanf(fd, "%s", key) != 1) $fatal(1, "%s ends without 'end'", path);
-      if (key == "end") break;
-      case (key)
-        "beams": void'($fscanf(fd, "%d", beams));
-        "pass_en": void'($fscanf(fd, "%d", pass_en));
-        "snr_thr": void'($fscanf(fd, "%d", snr_thr));
-        "frames": void'($fscanf(fd, "%d", frames));
-        "remap":
-        for (int c = 0; c < Channels; c++)
-        if ($fscanf(fd, "%d", remap[c]) != 1) $fatal(1, "short REMAP in %s", path);
-        "mask": begin
-          mask = new[beams];
-          for (int b = 0; b < beams; b++)
-          for (int w = 0; w < 24; w++)
-          if ($fscanf(fd, "%h", value) != 1) $fatal(1, "short MASK in %s", path);
-          else mask[b][w] = value;
-        end
-        default: $fatal(1, "unknown key '%s' in %s", key, path);
-      endcase
-    end
-    $fclose(fd);
-    if (beams < 1 || beams > MAX_BEAMS) $fatal(1, "beam count %0d", beams);
-  endfunction
+  `include "izs_acc_common.svh"
 
   function automatic void write(bit [15:0] addr, bit [31:0] data);
     if (model.apb_write(addr, data)) fail($sformatf("model refuses write of %h to %h", data, addr));
@@ -150,12 +105,9 @@ module tb_accuracy_model;
     string out;
     string path;
     integer fd;
-    if (!$value$plusargs("STIM=%s", stim))
-      $fatal(1, "+STIM=<folder of stim.hdr and stim.bin> is required");
+    stim = stimulus_folder();
     if (!$value$plusargs("OUT=%s", out)) out = stim;
-    read_header({stim, "/stim.hdr"});
-    records_fd = $fopen({out, "/records.txt"}, "w");
-    if (records_fd == 0) $fatal(1, "cannot write %s/records.txt", out);
+    open_records(out);
     if ($value$plusargs("L2_FILE=%s", path)) begin
       level2_fd = $fopen(path, "w");
       if (level2_fd == 0) $fatal(1, "cannot write %s", path);
@@ -178,13 +130,9 @@ module tb_accuracy_model;
     $fdisplay(fd, "cand %0d", candidate_count);
     $fdisplay(fd, "storm %0d", storm_count);
     $fdisplay(fd, "jobs %0d", job_count);
-    $fdisplay(fd, "records %0d", record_count);
-    $fdisplay(fd, "summaries %0d", summary_count);
+    write_record_counts(fd);
     $fclose(fd);
     $display("model: %0d jobs, %0d records, %0d candidates", job_count, record_count, candidate_count);
-    if (summary_count == 0) fail("no summary record");
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_run();
   end
 endmodule
