@@ -12,6 +12,11 @@ the design was built (the STOP drain on unit emptiness, the hard-shed kill in th
 fetcher, buffer identity by block bits and the run of dropped slots in ingest),
 added rows R21 to R28.
 
+Every covering test named below is in the test list, and the last whole CI
+run passed all of them. ``make perf`` and ``make accuracy`` were not repeated
+on the present RTL, which has the fixes of rows R24 to R28 among other changes
+since, so the figures quoted from them are those of the README's results.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 32 8 32 24
@@ -73,7 +78,7 @@ added rows R21 to R28.
      - Buffers free when the last tile is filled, a running job shed by the
        writer gets no more fills, consecutive sheds share one summary, and
        cand drops records only before a job's first one.
-     - ``top_shed_queued`` (hard shed of a queued job), ``top_kill_cold`` (kill of a running job with reads open), ``top_stall`` (every block accounted for, though the test does not require a shed), ``back_out_stall``, ``sched_hard``, ring ownership assertions in the scheduler checker (bound in the scheduler's unit tests only)
+     - ``top_shed_queued`` (hard shed of a queued job), ``top_kill_cold`` (kill of a running job with reads open), ``top_stall`` (every block accounted for, though the test does not require a shed), ``back_out_stall``, ``sched_hard``, ring ownership assertions in the scheduler checker (bound in the scheduler's unit tests and in every top-level test)
    * - R7
      - Two COMMITs five cycles apart while idle swap onto a half-refilled
        bank, and a COMMIT in the first cycle after reset activates
@@ -81,7 +86,7 @@ added rows R21 to R28.
      - serious
      - Table accesses and ``CMD`` writes wait during a refill or the reset
        clear, and a COMMIT while one is pending ends in PSLVERR.
-     - ``regs_tables``, no-swap-during-refill assertion in the register checker (bound in the register and ingest unit tests only)
+     - ``regs_tables``, no-swap-during-refill assertion in the register checker (bound in the register and ingest unit tests and in every top-level test)
    * - R8
      - SLVERR on the last burst of a tile zeroes samples that detrend to
        about -1,024 row means, enter the boxcar ring and carry into the next
@@ -169,7 +174,9 @@ added rows R21 to R28.
      - serious
      - Writes to shadowed registers and tables while COMMIT_PENDING end in
        PSLVERR and change nothing.
-     - ``top_pending_write``, ``regs_basic``; a write in the activation cycle itself (cover point ``c_meet_shadow_write_at_activation``) was not reached in the last coverage run
+     - ``top_pending_write``, ``regs_basic``, ``top_meet_stop`` (a ``SNR_THR`` write that
+       completes on an activation edge must end in PSLVERR and change nothing, cover point
+       ``c_meet_shadow_write_at_activation``)
    * - R19
      - Soft shed takes the oldest queued job of the highest enabled pass.
        When that pass has no queued job, nothing is shed and the beam stays
@@ -225,11 +232,16 @@ added rows R21 to R28.
        response with an error marks the waiting job cold in the same cycle
        as its release, so no carry read of it is issued. The same wait is
        the interlock that the specification asks between a carry record's
-       write and its next read. The top-level test of this row fails its
-       own stimulus check, because its hold of the error response runs out
-       before the next job's first read (README known issues).
+       write and its next read.
      - ``sched_fence``, ``sched_fence_kill``, ``sched_fence_hard``, ``sched_fence_reuse``,
-       ``rdma_wait``, ``rdma_wait_random``, ``wdma_fence``, ``back_kill_shed``
+       ``rdma_wait``, ``rdma_wait_random``, ``wdma_fence``, ``back_kill_shed``,
+       ``top_carry_err_late`` (the error response to job 3's carry write of
+       trial 1,020 is held until job 4 has issued its first tile read, and
+       job 4's records must match a model that starts it cold),
+       ``top_carry_hold`` (the response to each job's last carry write is held
+       until the next job reads tiles, with carry write errors, and no carry
+       read of trials 0 to 991 may be issued while a last-tile carry write of
+       the job before waits for its response)
    * - R25
      - BEAMS 48 on a 64-beam block and a run of dropped slots that begins at
        beam 20. Every frame of the run walks beams 48 to 63, which count in
