@@ -94,6 +94,13 @@ vtest:
 clean:
 	rm -rf $(BUILD)
 
+# FAILURE COUNT CHECK
+# A deliberate test bug in a copy of the tree: one checker assertion made to fail. The top-level
+# test must then print no TEST PASSED line and its make target must fail.
+.PHONY: check-failure-count
+check-failure-count:
+	python3 scripts/check_failure_count.py --root $(BUILD)/failure_count --seed $(SEED)
+
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the tree.
 .PHONY: mutants
