@@ -173,6 +173,7 @@ package izs_model_pkg;
   // RECORD
   class izs_record;
     bit [127:0] data;
+    int trial_live = -1;  // live rows of the candidate's trial and sample
 
     static function izs_record candidate(int beam, int pass, int trial, int width, longint sample,
                                          int snr, int live_count, bit at_edge);
@@ -228,6 +229,7 @@ package izs_model_pkg;
     bit closed = 0;
     bit done = 0;
     int live_at[Block];
+    izs_cfg cfg_at[Block];  // configuration of each written sample's live bits
     int snr_thr = 0;
     bit snr_set = 0;
 
@@ -395,6 +397,34 @@ package izs_model_pkg;
       return tau - t >= vstart && tau <= vend;
     endfunction
 
+    function izs_cfg cfg_at(int x);
+      if (x < 0 || x > 2047) return null;
+      if (x < Block) return prev == null ? null : prev.cfg_at[x];
+      return cur.cfg_at[x-Block];
+    endfunction
+
+    // Live rows of trial t at tile position tau: the live bit of each row taken at the sample
+    // that feeds it through the tree. Returns -1 if a row reaches a sample that was not written.
+    function int rows_live(int t, int tau);
+      int n = 0;
+      for (int r = 0; r < Rows; r++) begin
+        izs_cfg cfg = cfg_at(tau - d1[t>>5][r%Subbands] - d2[t][r/Subbands]);
+        if (cfg == null) return -1;
+        n += cfg.row_live[beam][r];
+      end
+      return n;
+    endfunction
+
+    // Whether the live rows of the tile's data samples differ from those of its last sample.
+    function bit mixed_rows();
+      izs_cfg last = cfg_at(vend);
+      for (int x = vstart; x <= vend; x++) begin
+        izs_cfg cfg = cfg_at(x);
+        if (cfg != null && last != null && cfg.row_live[beam] != last.row_live[beam]) return 1;
+      end
+      return 0;
+    endfunction
+
     // Level-2 series of one tile: 32 trials by 1,024 block samples.
     function void level2(int tile, ref int unsigned out[32][Block]);
       int unsigned z[Subbands][2048];
@@ -438,8 +468,8 @@ package izs_model_pkg;
       pass = p;
       phi = b % (1 << p);
       c = phi << (10 - p);
+      // Trial states are made at the stream's first search, because a model holds 256 streams.
       trials = new[Trials];
-      foreach (trials[t]) trials[t] = new();
     endfunction
 
     function longint blk_of(longint k);
@@ -885,6 +915,7 @@ package izs_model_pkg;
           blk.snr_set = 1;
         end
         blk.live_at[pos] = s.live_count;
+        blk.cfg_at[pos] = s.cfg;
         samples_sent[st.beam][st.pass]++;
         st.last = s;
         if (pos == Block - 1) begin
@@ -1007,6 +1038,7 @@ package izs_model_pkg;
                               job.m, job.live_count));
         return;
       end
+      if (st.trials[0] == null) foreach (st.trials[t]) st.trials[t] = new();
       begin
         izs_job prior = find_job(job.beam, job.pass, job.m - 1);
         if (job.cold_start || st.force_cold || prior == null || prior.shed || !prior.any_live)
@@ -1064,6 +1096,7 @@ package izs_model_pkg;
         longint ns = (longint'(1) << job.pass) * (e.k - (1 << e.width) + 1) + job.phi;
         job.records.push_back(izs_record::candidate(job.beam, job.pass, e.trial, e.width, ns, e.snr,
                                                     job.live_count, at_edge));
+        job.records[$].trial_live = job.rows_live(e.trial, e.tau);
       end
       job.records.push_back(izs_record::summary(
                             job.beam, job.pass, flags_of(job, storm, cold, mem_err), surv.size(),

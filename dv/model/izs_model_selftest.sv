@@ -343,6 +343,128 @@ module izs_model_selftest;
   endtask
 
 
+  // LIVE ROWS BY TRIAL
+  // A mask change of beam 0 at frame 1,024, then a remap change with every channel of beam 0
+  // masked at 3,072, where the last samples of beam 1's pass-1 block 1 and pass-2 block 0 straddle
+  // the change. Live bits of each native frame are written here from the tables, run through the
+  // brute-force tree and compared with the model's count of each trial and sample.
+  task automatic check_rows();
+    localparam int RowFrames = 3200;
+    izs_model model = new(8);
+    int remap[2][Channels];
+    bit [31:0] mask[4][2][24];
+    bit [Rows-1:0] live[4][2];
+    byte unsigned data[Channels];
+    int row;
+    int differ = 0;
+    bit err;
+
+    // tables of the four configurations, both remaps non-decreasing
+    row = 0;
+    for (int ch = 0; ch < Channels; ch++) begin
+      remap[0][ch] = row;
+      if ($urandom % 3 != 0) row += 1 + $urandom % 2;
+      if (row > 1023) row = 1023;
+    end
+    for (int ch = 0; ch < Channels; ch++) remap[1][ch] = ch * 1023 / (Channels - 1);
+    for (int b = 0; b < 2; b++)
+      for (int w = 0; w < 24; w++) mask[0][b][w] = $urandom & $urandom & $urandom;
+    mask[1] = mask[0];
+    for (int w = 0; w < 24; w++) mask[1][0][w] = mask[0][0][w] | $urandom;
+    mask[2] = mask[1];
+    mask[3] = mask[2];
+    for (int w = 0; w < 24; w++) mask[3][0][w] = '1;
+    for (int n = 0; n < 4; n++)
+      for (int b = 0; b < 2; b++) begin
+        live[n][b] = '0;
+        for (int ch = 0; ch < Channels; ch++)
+          if (!mask[n][b][ch/32][ch%32]) live[n][b][remap[n < 3 ? 0 : 1][ch]] = 1'b1;
+      end
+
+    err = 0;
+    foreach (data[ch]) data[ch] = 8'd50;
+    foreach (remap[0][ch]) err |= model.apb_write(RegRemap + 4 * ch, remap[0][ch]);
+    for (int b = 0; b < 2; b++)
+      for (int w = 0; w < 24; w++) err |= model.apb_write(RegMask + 4 * (24 * b + w), mask[0][b][w]);
+    err |= model.apb_write(RegBeams, 2);
+    err |= model.apb_write(RegPassEn, 4'b0111);
+    err |= model.apb_write(RegCmd, CmdCommit);
+    err |= model.apb_write(RegCmd, CmdRun);
+    for (int k = 0; k < RowFrames; k++) begin
+      if (k == 600)
+        for (int w = 0; w < 24; w++) err |= model.apb_write(RegMask + 4 * w, mask[1][0][w]);
+      if (k == 2600) begin
+        foreach (remap[1][ch]) err |= model.apb_write(RegRemap + 4 * ch, remap[1][ch]);
+        for (int w = 0; w < 24; w++) err |= model.apb_write(RegMask + 4 * w, mask[3][0][w]);
+      end
+      if (k == 600 || k == 2600) err |= model.apb_write(RegCmd, CmdCommit);
+      for (int b = 0; b < 2; b++) model.spectrum(b, SpecBeats, data);
+    end
+    err |= model.apb_write(RegCmd, CmdStop);
+    if (err) fail("unexpected slave error in the live-row run");
+
+    for (int b = 0; b < 2; b++)
+      for (int p = 0; p < 3; p++) begin
+        int phi = b % (1 << p);
+        int c = phi << (10 - p);
+        int len = (RowFrames - phi) >> p;
+        int step = p == 0 ? 31 : 17;
+        int series[][];
+        series = new[Rows];
+        // a pass sample takes the live bits of its last native sample
+        foreach (series[r]) begin
+          series[r] = new[len];
+          for (int k = 0; k < len; k++) begin
+            int last = (k << p) + phi + (1 << p) - 1;
+            int n = last / Block;
+            series[r][k] = live[n > 3 ? 3 : n][b][r];
+          end
+        end
+        tree(len, series, 1, 10);
+        for (int m = 0; m < 4; m++) begin
+          izs_job job = model.find_job(b, p, m);
+          int job_differ = 0;
+          if (job == null) continue;
+          for (int t = job.first_tile() * 32; t < Trials; t += step) begin
+            int trial = t + step >= Trials ? Trials - 1 : t;
+            int taus[$];
+            for (int tau = Block; tau <= job.vend; tau += 61) taus.push_back(tau);
+            taus.push_back(job.vend);
+            taus.push_back(job.vstart + trial);
+            foreach (taus[n]) begin
+              int x = taus[n];
+              longint k = longint'(Block) * m + x - Block - c;
+              int got;
+              if (x < Block || !job.data_at(trial, x)) continue;
+              got = job.rows_live(trial, x);
+              checks++;
+              if (got != series[trial][k])
+                fail($sformatf("%s trial %0d position %0d: live rows %0d, brute %0d", job.name(), trial, x,
+                               got, series[trial][k]));
+              if (got != job.live_count) job_differ++;
+            end
+          end
+          if (job_differ > 0)
+            $display("%s: live rows of %0d sampled trials and samples differ from the job's %0d",
+                     job.name(), job_differ, job.live_count);
+          differ += job_differ;
+        end
+      end
+
+    // beam 0 with every channel masked: no live row in any trial, and the job is skipped
+    begin
+      izs_job job = model.find_job(0, 0, 3);
+      checks++;
+      if (job == null || job.any_live || job.live_count != 0 || job.rows_live(50, 1100) != 0)
+        fail("beam 0 block 3 with every channel masked has live rows");
+      job = model.find_job(0, 0, 1);
+      checks++;
+      if (job == null || !job.cfg_edge || job.vstart != Block || job.rows_live(100, 1200) != $countones(live[1][0]))
+        fail("beam 0 block 1 does not search the new mask from its data start");
+    end
+    $display("live rows by trial: %0d sampled trials and samples differ from their job's count", differ);
+  endtask
+
   // RUNS OF DROPPED SLOTS, COMMIT AT FRAME 0 AND REOPENED BLOCKS
   task automatic start_model(output izs_model model, input int beams, input bit [3:0] pass_en);
     bit err;
@@ -504,6 +626,7 @@ module izs_model_selftest;
     check_boxcars();
     check_tree();
     check_ingest();
+    check_rows();
     $display("model self-test: %0d checks, %0d boxcar events, %0d errors", checks, events, errors);
     if (errors == 0) $display("TEST PASSED");
     else $error("model self-test failed");
