@@ -312,6 +312,12 @@ package izs_tb_pkg;
     int unsigned l2_max[Passes];
     int jobs_checked = 0;
     int cand_records = 0;
+    // live rows of candidates against those of their own trial and sample
+    int rows_checked = 0;
+    int rows_edge = 0;  // in CFG_EDGE jobs
+    int rows_mixed = 0;  // in jobs whose data samples have more than one set of live rows
+    int rows_differ = 0;
+    int rows_gap = -1;  // fewest samples between a CFG_EDGE data start and a checked sweep
     int shed_summaries = 0;
     int shed_total = 0;
     int shed_count[int];  // blocks counted by SHED summaries, by beam and pass
@@ -585,6 +591,7 @@ package izs_tb_pkg;
         end
       end
       for (int i = 0; i + 1 < recs.size(); i++) check_sweep(job, recs[i]);
+      for (int i = 0; i + 1 < recs.size(); i++) check_rows(job, recs[i]);
       cand_records += recs.size() - 1;
       note_pulses(job, recs);
       // free the older block once both jobs that read it are done
@@ -603,6 +610,28 @@ package izs_tb_pkg;
       if (tau < Block || tau > job.vend || first - trial < job.vstart)
         fail($sformatf("%s candidate trial %0d width %0d at tile position %0d, valid range %0d to %0d",
                        job.name(), trial, w, tau, job.vstart, job.vend));
+    endfunction
+
+    // The live field of a candidate against the live rows of its trial at its sample, taken
+    // through the tree from the configuration of each row's sample.
+    function void check_rows(izs_job job, bit [127:0] rec);
+      int trial = rec[25:16];
+      int w = 1 << rec[29:26];
+      longint k = ((longint'(rec[79:32]) - job.phi) >>> job.pass) + w - 1;
+      longint tau = k + job.c - longint'(Block) * (job.m - 1);
+      int want = tau < 0 || tau > 2047 ? -1 : job.rows_live(trial, int'(tau));
+      rows_checked++;
+      if (job.mixed_rows()) rows_mixed++;
+      if (job.cfg_edge) begin
+        int gap = int'(tau) - trial - job.vstart;
+        rows_edge++;
+        if (rows_gap < 0 || gap < rows_gap) rows_gap = gap;
+      end
+      if (want != int'(rec[122:112])) begin
+        rows_differ++;
+        fail($sformatf("%s candidate trial %0d at tile position %0d has live rows %0d, its trial has %0d",
+                       job.name(), trial, tau, rec[122:112], want));
+      end
     endfunction
 
     function void note_pulses(izs_job job, bit [127:0] recs[$]);
@@ -1238,6 +1267,9 @@ package izs_tb_pkg;
         foreach (model.released[i]) begin
           model.evaluate(model.released[i]);
           sb.note_pulses(model.released[i], records_of(model.released[i]));
+          foreach (model.released[i].records[n])
+            if (!model.released[i].records[n].data[0])
+              sb.check_rows(model.released[i], model.released[i].records[n].data);
           sb.jobs_checked++;
           sb.cand_records += model.released[i].records.size() - 1;
           foreach (model.released[i].records[n])
@@ -1361,9 +1393,13 @@ package izs_tb_pkg;
                sb.l1_words, sb.l1_skipped, sb.l2_samples, sb.l2_trial0);
       $display("  jobs checked %0d of %0d released, candidates %0d, pulses found %0d of %0d",
                sb.jobs_checked, model.released.size(), sb.cand_records, found, sb.pulses.size());
+      $display("  live rows by trial: %0d candidates checked, %0d of them in CFG_EDGE jobs (sweep %0d samples after the data start at the nearest), %0d in jobs of mixed live rows, %0d differ",
+               sb.rows_checked, sb.rows_edge, sb.rows_gap, sb.rows_mixed, sb.rows_differ);
       if (stall_until > 0) $display("  SHED summaries %0d", sb.shed_summaries);
       $display("  memory: %0d writes, %0d reads, %0d read errors injected, most reads outstanding %0d",
                mem.writes, mem.reads, mem.read_errors, mem.max_outstanding);
+      if (sb.rows_checked != sb.cand_records)
+        fail($sformatf("%0d candidates, %0d checked by their trial's live rows", sb.cand_records, sb.rows_checked));
       if (model_only) begin
         errors += sb.errors;
         return;
