@@ -858,6 +858,7 @@ package izs_tb_pkg;
         "bresp_hold", "carry_err_late": configure_control();
         "drop_stop", "drop_beams", "reopen", "commit_frame0": configure_control();
         "carry_hold": configure_control();
+        "rows_mask", "rows_remap", "rows_dead": rows_configure();
         default: if (!cover_configure()) fail($sformatf("unknown test %s", test));
       endcase
       mem.latency = 300 + $urandom_range(0, 200);
@@ -980,6 +981,7 @@ package izs_tb_pkg;
         default: ;
       endcase
       cover_signal();
+      rows_signal();
     endtask
 
     function void must_find(int beam, longint t0, real delay, int width, real snr);
@@ -1376,6 +1378,7 @@ package izs_tb_pkg;
           end
           if (!seen) fail("no width-256 candidate at a block edge");
         end
+        "rows_mask", "rows_remap", "rows_dead": rows_checks();
         default: cover_checks();
       endcase
     endfunction
@@ -1455,6 +1458,7 @@ package izs_tb_pkg;
       if (test == "counters") counters_test();
       else if (control_test()) control_traffic();
       else if (is_cover_test()) cover_test();
+      else if (rows_test()) rows_traffic();
       else traffic(frames);
       $display("[%0d] input sent, stopping", cycle);
       finish();
@@ -1466,6 +1470,7 @@ package izs_tb_pkg;
 
     `include "izs_tb_control.svh"
     `include "izs_tb_cover_tests.svh"
+    `include "izs_tb_rows_tests.svh"
   endclass
 
 endpackage

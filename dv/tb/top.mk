@@ -62,3 +62,9 @@ $(eval $(call sim_test,top_commit_frame0,$(TB_F),tb_top,+TEST=commit_frame0 $(TO
 # Carry write responses held across job changes, with carry write errors
 TESTS += top_carry_hold
 $(eval $(call sim_test,top_carry_hold,$(TB_F),tb_top,+TEST=carry_hold $(TOP_START)))
+
+# Live rows by trial under mask and remap changes, and beams with every channel masked
+TESTS += top_rows_mask top_rows_remap top_rows_dead
+$(eval $(call sim_test,top_rows_mask,$(TB_F),tb_top,+TEST=rows_mask $(TOP_START)))
+$(eval $(call sim_test,top_rows_remap,$(TB_F),tb_top,+TEST=rows_remap $(TOP_START)))
+$(eval $(call sim_test,top_rows_dead,$(TB_F),tb_top,+TEST=rows_dead $(TOP_START)))
