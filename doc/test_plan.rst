@@ -30,6 +30,12 @@ Environment
   record to the scoreboard.
 * A bound monitor on ``l2_*`` compares level-2 trial series with the model
   at the samples that hold data.
+* The scoreboard also checks the live field of every candidate against the
+  live rows of its own trial and sample, as the requirements define them.
+  For each of the 1,024 rows it takes the live bit of the configuration in
+  force for the sample that feeds the row, through the tree delay of that
+  row in the candidate's trial, and sums. The job's count is checked with
+  the rest of the record against the model.
 
 The model applies each configuration per block, as ingest does. Where the
 specification leaves the outcome to timing (which spectrum is dropped in an
@@ -307,6 +313,67 @@ waits. The design sends a waiting SHED summary right after the next job
 group, and STOP releases the jobs of the blocks it closes, which always come
 later.
 
+Live rows by trial
+------------------
+
+A change of mask or remap is a data start, and no searched sweep crosses a
+data start, so the job's count and the per-trial count can only part where a
+block's last sample carries other live bits than the samples it searches.
+That is the case for a decimated beam with a non-zero phase, whose last pass
+sample of a block can straddle the activation frame. These tests place
+candidates there and next to data starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``top_rows_mask``
+     - Two beams in pass 1. Beam 0's mask changes at frame 1,024, so the
+       job of its pass-1 block 1 is CFG_EDGE, and a pulse is found whose
+       sweeps begin 47 samples after the data start. Beam 1's mask changes
+       at frame 3,072, where the last sample of its pass-1 block 1
+       straddles the change, and a pulse at trial 600 is placed in that
+       block.
+   * - ``top_rows_remap``
+     - Two beams in pass 2, a remap change at frame 3,072, where the last
+       sample of beam 1's pass-2 block 0 straddles the change. Pulses at
+       trials 520 (sweeps starting 40 samples after RUN's data start) and
+       560 are placed in that block.
+   * - ``top_rows_dead``
+     - Two beams in pass 0 with zero-DM on. Beam 1 has every channel masked
+       until frame 1,024 and beam 0 from then on, so blocks of each are
+       skipped with a count of zero while the other beam is searched. A
+       pulse of beam 1 is found 47 samples after its CFG_EDGE data start.
+
+Each test fails if its straddling job was not searched, sent no candidate
+or had one set of live rows over its samples, or if no candidate of a
+CFG_EDGE job was checked.
+
+In ``make test QUICK=0`` (seed 1) the top-level tests checked 2,127
+candidates this way, 49 of them in CFG_EDGE jobs, with sweeps beginning 34
+samples after the data start at the nearest. All agree except the 34
+candidates of the straddling jobs. ``top_rows_dead`` passes, and
+``top_rows_mask`` and ``top_rows_remap`` fail and are listed as known
+issues:
+
+* Stimulus: two beams in pass 1, with beam 1's mask changed by a COMMIT
+  that activates at frame 3,072. Pass sample 1,535 of beam 1 (native
+  samples 3,071 and 3,072) ends its pass-1 block 1 and straddles the change,
+  so it is written with every row zero and the live bits of the new mask.
+* Expected: the 20 candidates of that job lie at tile positions 1,783 to
+  1,983, whose sweeps hold only samples of the old mask, so each carries
+  the 740 live rows of its trial.
+* Seen: each carries 572, the count of the new mask, which the job takes
+  from the later native sample of its last data sample. The job is not
+  CFG_EDGE.
+
+The remap change of ``top_rows_remap`` gives the same in pass 2 (629
+against 740 on all 14 candidates of beam 1's block 0). The model follows the
+specification's rule for the job's count (Live rows of a job), so the
+records match it bit for bit, and only the per-trial check fails.
+
 Random tests
 ------------
 
@@ -404,7 +471,9 @@ Second review cases
    * - Live-row count from mask and remap
      - Missing spectra at a block end leave the count unchanged. A beam
        masked in part of a block is skipped only if no data sample had a
-       live row.
+       live row. Every candidate's count equals the live rows of its trial
+       and sample (``top_rows_mask``, ``top_rows_remap``,
+       ``top_rows_dead``, see Live rows by trial).
    * - 20-bit level-2 words
      - Pass 3 in sum mode at full-scale input, bit-exact level-2 series.
    * - Shadow writes while COMMIT pending

@@ -156,9 +156,15 @@ specification or the requirements, or a feature not yet built. This tree is not 
   netlist run departs from the RTL there, either in a unit's netlist or in its simulation
   under Verilator's two-state models. This is not diagnosed (`doc/physical.rst`).
 - The live-row count of a record is the job's count from ingest (specification, Live rows of
-  a job), not a per-trial count from the mask run through the level-1 tree as the
-  requirements describe. The two differ only for trials whose dispersion sweep crosses a
-  change of mask or remap, in jobs flagged CFG_EDGE.
+  a job), not the per-trial count of the mask run through the level-1 tree as the
+  requirements describe, and the two differ. A decimated block whose last sample straddles a
+  mask or remap change takes the count of the new configuration, while every sample it
+  searches holds the old one, and its job is not flagged CFG_EDGE. `top_rows_mask` (beam 1,
+  pass 1, 572 against 740 live rows on all 20 candidates of block 1) and `top_rows_remap`
+  (beam 1, pass 2, 629 against 740 on all 14 candidates of block 0) fail on this, with the
+  change at frame 3,072. The scoreboard compares every candidate with the per-trial count. Of
+  the 2,127 candidates of the top-level tests in `make test QUICK=0` (seed 1), 49 of them in
+  CFG_EDGE jobs, only these 34 differ.
 - The cap of 32 candidates applies per job, that is per beam and per block of each pass. A
   beam can therefore send up to 32 records for each of its four passes in the time of one
   native block when their blocks end together.
