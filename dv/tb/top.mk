@@ -65,3 +65,9 @@ $(eval $(call sim_test,top_carry_hold,$(TB_F),tb_top,+TEST=carry_hold $(TOP_STAR
 # STOP drain after a backlog held at the output
 TESTS += top_drain_backlog
 $(eval $(call sim_test,top_drain_backlog,$(TB_F),tb_top,+TEST=drain_backlog $(TOP_START)))
+
+# Live rows by trial under mask and remap changes, and beams with every channel masked
+TESTS += top_rows_mask top_rows_remap top_rows_dead
+$(eval $(call sim_test,top_rows_mask,$(TB_F),tb_top,+TEST=rows_mask $(TOP_START)))
+$(eval $(call sim_test,top_rows_remap,$(TB_F),tb_top,+TEST=rows_remap $(TOP_START)))
+$(eval $(call sim_test,top_rows_dead,$(TB_F),tb_top,+TEST=rows_dead $(TOP_START)))
