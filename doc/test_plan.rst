@@ -232,15 +232,21 @@ counters and ``IRQ_STATUS`` at the end.
        differ from the model, which searches nothing of the shed jobs and
        starts the next job of each beam cold.
    * - ``top_stop_open``
-     - One beam in pass 0. A read of job 0's tile 10 is held in memory from
-       about frame 1,100 until 50,000 cycles after STOP, and STOP completes
-       100 edges after the first beat of frame 4,096, so the writer opens
-       block 4 in slot 0 while STOPPING and job 0 still has tiles to read
-       there. Job 0 may be shed with a SHED summary or searched, but its
-       records must match the model, which searches block 0 alone. Every
-       block is accounted for by its summary or a SHED summary, and the
-       drain must end. The test fails if the OPEN of block 4 comes before
-       STOP or a kill comes before it.
+     - One beam in pass 0. A read of job 1's tile 10 is held in memory until
+       50,000 cycles after STOP, so job 1 still holds slot 0 as its overlap
+       when the writer opens block 4 there. STOP completes 100 edges after
+       the first beat of frame 4,096, so that OPEN comes while STOPPING.
+       Job 1 must be shed, the fetcher's kill mask must follow the OPEN
+       within two edges (the hard-shed rule), and no read of slot 0 may
+       leave before the back end's kill notice. Every record must match the
+       model, every block is accounted for by its summary or a SHED
+       summary, and the drain must end.
+   * - ``top_drain_backlog``
+     - One beam in passes 0 and 1. The output is held from boundary 2 and
+       released at a STOP written just before boundary 3, with tiles of
+       earlier jobs still to read. The records must match the model and
+       STOPPING must end within 1.5 native block periods (design review
+       R22).
    * - ``top_drop_stray``
      - Four beams on eight. The memory write channel is held as in
        ``top_desc_loss``, and after the first dropped spectrum that leaves

@@ -155,16 +155,18 @@ specification or the requirements, or a feature not yet built. This tree is not 
   of the same test (same seed and size) releases its first job near cycle 680,800, so the
   netlist run departs from the RTL there, either in a unit's netlist or in its simulation
   under Verilator's two-state models. This is not diagnosed (`doc/physical.rst`).
-- The live-row count of a record is the job's count from ingest (specification, Live rows of
-  a job), not the per-trial count of the mask run through the level-1 tree as the
-  requirements describe, and the two differ. A decimated block whose last sample straddles a
-  mask or remap change takes the count of the new configuration, while every sample it
+- The live-row count of a record is the job's count (specification, Live rows of a job), and
+  it differs from the per-trial count of the mask run through the level-1 tree that the
+  requirements describe. A decimated block whose last sample straddles a mask or remap change
+  takes the count of the new configuration (its later native sample), while every sample it
   searches holds the old one, and its job is not flagged CFG_EDGE. `top_rows_mask` (beam 1,
   pass 1, 572 against 740 live rows on all 20 candidates of block 1) and `top_rows_remap`
   (beam 1, pass 2, 629 against 740 on all 14 candidates of block 0) fail on this, with the
   change at frame 3,072. The scoreboard compares every candidate with the per-trial count. Of
   the 2,127 candidates of the top-level tests in `make test QUICK=0` (seed 1), 49 of them in
-  CFG_EDGE jobs, only these 34 differ.
+  CFG_EDGE jobs, only these 34 differ. Taking the count from the first native sample of the
+  last data sample removes the difference, but that change reaches `izs_scrunch`, `izs_tree1`
+  and `izs_wdma`, and was not made while their layouts and netlist runs were under way.
 - The cap of 32 candidates applies per job, that is per beam and per block of each pass. A
   beam can therefore send up to 32 records for each of its four passes in the time of one
   native block when their blocks end together.
@@ -185,11 +187,6 @@ specification or the requirements, or a feature not yet built. This tree is not 
 - A run takes its top beam from the `BEAMS` active when it begins and counts the beams it walks
   past in `CNT_MISSING` as it grows. If an activation lowers `BEAMS` before the run is
   processed, those counts stand for slots that then take no place (`ingest_run_boundary`).
-- In `top_stop_open` the writer opens block 4 after STOP while job 0 still reads slot 0, and
-  job 0 is shed as the specification now states (R21). The kill reached the fetcher about
-  49,900 cycles after that open, once the held read of tile 10 returned and its fill ended, not
-  within the two cycles of the hard-shed rule. No read of slot 0 was issued in between. This
-  is measured and printed, not checked.
 - When a kill finds the next job of its stream started, that job is marked cold, and the
   fetcher turns every carry record of it into a cold marker, those read before the mark
   included (`rdma_cold`, `sched_kill_succ`). This is in time only because the killed job's
@@ -208,8 +205,9 @@ specification or the requirements, or a feature not yet built. This tree is not 
   scheduler proof (two open blocks) does not reach the case.
 - STOP ends when every unit reports idle. The drain, the buffer identity and the hard-shed
   mask are checked in simulation only, not proved. No test reaches a state where a SHED
-  summary is all that waits at STOP, because a job group always follows it. No test measures
-  the drain after a backlog, which the specification bounds at 2 native block periods (R22).
+  summary is all that waits at STOP, because a job group always follows it. The drain after a
+  backlog (R22) is measured at one beam only (`top_drain_backlog`, 413,756 cycles, checked
+  against 1.5 block periods). The case at 64 beams is not run.
 - The five proof-form checkers (`izs_*_formal_chk.sv`) are not bound in the top-level tests,
   because some of their environment rules are stricter than what the engine promises (the
   scheduler's writer contract is one). Of their 62 properties, 8 are carried at the top level by a unit checker
