@@ -58,7 +58,7 @@ make test SEED=n BEAMS=2           # the quick set
 ```
 
 `make lint` runs Verilator and slang on the shipped build, `make elab` runs the synthesis
-tool's elaboration check, and `.ci/run` installs what it needs and runs lint, test, elab,
+tool's elaboration check, and `.ci/run` installs what it needs and runs lint, test, elab, the failure count check,
 formal, mutants and coverage. Coverage and the proofs start first in the background, in build
 folders of their own, and the other steps run beside them. The tool commands live in `tools/`
 (see `tools/README.rst`). Test inputs written by the project go in `dv/tests/cases/`, and
@@ -70,6 +70,7 @@ inputs from elsewhere in `dv/tests/fixtures/`.
 | `make doc-check` | the specification's ports, registers, records and memory layout against the RTL and the register header, and the design review's covering tests against the test list |
 | `make test` | the quick set of unit and top-level tests in the simulator (`QUICK=0`: all of them), with the pass/fail count |
 | `make elab` | elaboration check: no latch, loop, undriven or multiply driven net |
+| `make check-failure-count` | a deliberate test bug in a copy of the tree (one checker assertion inverted): `top_pass0` must then print `TEST FAILED` and its make target must fail |
 | `make vtest` | the same tests built with Verilator, one build per testbench |
 | `make formal` | small-size proofs with SymbiYosys and the same properties as simulation checkers |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy against its test |
