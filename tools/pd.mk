@@ -112,28 +112,65 @@ pd-layout-%: pd-synth-%
 	    echo "FAIL layout $*"; exit 1; fi
 
 # EQUIVALENCE
-# eqcheck refuses inputs in its working folder, so they are copied one folder below it. A block
-# gets PD_EQ_WALL seconds, or PD_EQ_WALL_<block>. PD_EQ_RESET_<block> names the reset to the
-# checker, which then compares the two designs from one cycle of reset on. izs_ingest has both,
-# because it gave no answer in 1,200 s with neither.
+# eqcheck refuses inputs in its working folder, so each job gets its inputs one folder below
+# it. A job gets PD_EQ_WALL seconds, or PD_EQ_WALL_<block>, on PD_EQ_THREADS threads. Only
+# exit 0 of every job passes, and exit_code of the block holds 0 or the first other status.
+#
+# A block of PD_EQ_CUT is proved in two links, because the direct job gave no answer on
+# izs_ingest and izs_tree1 within 3,600 s. The routed netlist is compared with the synthesized
+# one register by register (job "routed"). The synthesized netlist is compared with the
+# reference after tools/eq_cut.py has cut the registers out of both along the register record
+# of synthesis, which leaves a comparison without state (job "synth"). Every other block runs
+# the direct job: the routed netlist against the reference in mode replace, with the stages of
+# synthesis as hints.
 PD_EQ_WALL ?= 1200
-PD_EQ_WALL_ingest ?= 3600
-PD_EQ_RESET_ingest ?= rst_n
 PD_EQ_THREADS ?= 2
+PD_EQ_CUT ?= ingest tree1
+PD_EQ_TIMER ?= /usr/bin/time
 pd_eq_wall = $(or $(PD_EQ_WALL_$(1)),$(PD_EQ_WALL))
 
+# pd_eq_job: $(1) block, $(2) job folder, $(3) job template
+define pd_eq_job
+	@sed -e 's|@TOP@|$(call pd_top,$(1))|g' -e 's|@LIBS@|$(foreach lib,$(PD_CELL_LIBS) $(PD_MACRO_LIBS),"$(lib)",)|' \
+	  -e 's|,\]|]|' -e 's|@WALL@|$(call pd_eq_wall,$(1))|' -e 's|@THREADS@|$(PD_EQ_THREADS)|' \
+	  $(3) > $(2)/job.yaml
+	@echo "equivalence $(1) (log $(2)/eqcheck.log)"
+	@cd $(2) && $(PD_EQ_TIMER) -f '%e s %M KB' -o time.txt $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
+	  echo $$? > exit_code; echo "eqcheck $(1) exit $$(cat exit_code), $$(cat time.txt)"
+endef
+
+pd_eq_dir = $(PD_BUILD)/eq/$(1)
+pd_eq_routed = $(PD_BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
+
 pd-eq-%:
-	@rm -rf $(PD_BUILD)/eq/$* && mkdir -p $(PD_BUILD)/eq/$*/in
-	@cp $(PD_BUILD)/synth/$*/ref.v $(PD_BUILD)/synth/$*/ref.v.boxes $(PD_BUILD)/eq/$*/in/
-	@cp $(PD_BUILD)/pnr/$*/results/asap7/$*/base/6_final.v $(PD_BUILD)/eq/$*/in/routed.v
-	@cp -r $(PD_BUILD)/synth/$*/stages $(PD_BUILD)/eq/$*/in/stages
-	@sed -e 's|@TOP@|$(call pd_top,$*)|g' -e 's|@LIBS@|$(foreach lib,$(PD_CELL_LIBS) $(PD_MACRO_LIBS),"$(lib)",)|' \
-	  -e 's|,\]|]|' -e 's|@WALL@|$(call pd_eq_wall,$*)|' -e 's|@THREADS@|$(PD_EQ_THREADS)|' \
-	  tools/eqcheck_job.yaml > $(PD_BUILD)/eq/$*/job.yaml
-	@$(if $(PD_EQ_RESET_$*),printf 'reset: {$(PD_EQ_RESET_$*): 0}\nreset_cycles: 1\n' >> $(PD_BUILD)/eq/$*/job.yaml,true)
-	@echo "equivalence $* (log $(PD_BUILD)/eq/$*/eqcheck.log)"
-	@cd $(PD_BUILD)/eq/$* && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
-	  echo $$? > exit_code; echo "eqcheck $* exit $$(cat exit_code)"
+	@rm -rf $(call pd_eq_dir,$*) && mkdir -p $(call pd_eq_dir,$*)
+	@$(PD_MAKE) -k $(if $(filter $*,$(PD_EQ_CUT)),pd-eq-routed-$* pd-eq-synth-$*,pd-eq-direct-$*) || true
+	@codes="$(foreach job,$(if $(filter $*,$(PD_EQ_CUT)),routed synth,direct),$$(cat $(call pd_eq_dir,$*)/$(job)/exit_code 2>/dev/null || echo 5))"; \
+	  code=0; for each in $$codes; do [ $$code -ne 0 ] || code=$$each; done; \
+	  echo $$code > $(call pd_eq_dir,$*)/exit_code; echo "equivalence $* exit $$code ($$codes)"
+
+pd-eq-direct-%:
+	@mkdir -p $(call pd_eq_dir,$*)/direct/in
+	@cp $(PD_BUILD)/synth/$*/ref.v $(PD_BUILD)/synth/$*/ref.v.boxes $(call pd_eq_dir,$*)/direct/in/
+	@cp $(call pd_eq_routed,$*) $(call pd_eq_dir,$*)/direct/in/routed.v
+	@cp -r $(PD_BUILD)/synth/$*/stages $(call pd_eq_dir,$*)/direct/in/stages
+	$(call pd_eq_job,$*,$(call pd_eq_dir,$*)/direct,tools/eqcheck_job.yaml)
+
+pd-eq-routed-%:
+	@mkdir -p $(call pd_eq_dir,$*)/routed/in
+	@cp $(PD_BUILD)/synth/$*/netlist.v $(call pd_eq_dir,$*)/routed/in/synth.v
+	@cp $(call pd_eq_routed,$*) $(call pd_eq_dir,$*)/routed/in/routed.v
+	$(call pd_eq_job,$*,$(call pd_eq_dir,$*)/routed,tools/eqcheck_paired.yaml)
+
+pd-eq-synth-%:
+	@mkdir -p $(call pd_eq_dir,$*)/synth/in
+	@cp $(PD_BUILD)/synth/$*/ref.v.boxes $(call pd_eq_dir,$*)/synth/in/
+	@python3 tools/eq_cut.py $(PD_BUILD)/synth/$*/stages/ladder.txt $(PD_BUILD)/synth/$*/ref.v \
+	  $(PD_BUILD)/synth/$*/netlist.v $(call pd_top,$*) $(call pd_eq_dir,$*)/synth/in/golden.v \
+	  $(call pd_eq_dir,$*)/synth/in/candidate.v $(PD_BUILD)/synth/$*/stages \
+	  $(call pd_eq_dir,$*)/synth/in/stages > $(call pd_eq_dir,$*)/synth/cut.log 2>&1 || \
+	  { cat $(call pd_eq_dir,$*)/synth/cut.log; echo 5 > $(call pd_eq_dir,$*)/synth/exit_code; exit 1; }
+	$(call pd_eq_job,$*,$(call pd_eq_dir,$*)/synth,tools/eqcheck_cut.yaml)
 
 pd-block-%: pd-layout-%
 	@$(PD_MAKE) pd-eq-$*
