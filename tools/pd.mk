@@ -126,6 +126,8 @@ pd-layout-%: pd-synth-%
 PD_EQ_WALL ?= 1200
 PD_EQ_THREADS ?= 2
 PD_EQ_CUT ?= ingest tree1
+# The cut job of izs_ingest took 1,791 s on one thread with the machine loaded to 18.
+PD_EQ_WALL_ingest ?= 3600
 PD_EQ_TIMER ?= /usr/bin/time
 pd_eq_wall = $(or $(PD_EQ_WALL_$(1)),$(PD_EQ_WALL))
 
