@@ -14,6 +14,11 @@ set cap_count [sta::max_capacitance_violation_count]
 puts $stream "slew_violations $slew_count"
 puts $stream "capacitance_violations $cap_count"
 
+# WORST SLEW
+# The slack is in the library's time unit (ps), and the pins over a limit go to their own file.
+puts $stream [format "slew_worst_slack %.2f" [sta::max_slew_check_slack]]
+report_check_types -max_slew -max_capacitance -violators > $::env(REPORTS_DIR)/6_slew.rpt
+
 # ROUTING
 # A signal net with two pins or more and no wire counts as unrouted.
 set unrouted 0
