@@ -98,6 +98,8 @@ pd_timeout = $(or $(PD_TIMEOUT_$(1)),$(PD_TIMEOUT))
 
 pd-layout-%: pd-synth-%
 	@rm -rf $(PD_BUILD)/pnr/$* && mkdir -p $(PD_BUILD)/pnr/$*
+	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn tools || echo -dirty)" \
+	  > $(PD_BUILD)/pnr/$*/commit
 	@echo "layout $* (flow log $(PD_BUILD)/pnr/$*/flow.log)"
 	@start=$$(date +%s); timeout $(call pd_timeout,$*) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(call pd_top,$*) DESIGN_NICKNAME=$* \
@@ -187,16 +189,29 @@ pd-netlist-test:
 # PD_JOBS blocks run at once, each on PD_THREADS threads.
 PD_JOBS ?= 1
 
+# The netlist unit test and the netlist top-level test run after the blocks when
+# PD_NETLIST_TESTS is 1. That is the default of a plain make pnr, and the summary then needs
+# their results. A call that names PD_BLOCKS runs only those blocks, and its summary says that
+# the netlist tests were not part of it (make pnr PD_BLOCKS= PD_NETLIST_TESTS=1 runs them alone).
+PD_NETLIST_TESTS ?= $(if $(filter command line,$(origin PD_BLOCKS)),0,1)
+
+# Each call writes its own summary, so calls for different blocks can run side by side.
+pd_space := $(subst ,, )
+PD_SUMMARY ?= $(PD_BUILD)/pnr_summary$(if $(filter command line,$(origin PD_BLOCKS)),_$(or $(subst $(pd_space),_,$(strip $(PD_BLOCKS))),netlist)).txt
+
 pnr: pd-check-tools
-	@printf '%s\n' $(PD_BLOCKS) | xargs -P $(PD_JOBS) -I BLOCK sh -c '\
+	@mkdir -p $(PD_BUILD)
+	@$(if $(strip $(PD_BLOCKS)),printf '%s\n' $(PD_BLOCKS) | xargs -P $(PD_JOBS) -I BLOCK sh -c '\
 	  rm -rf $(PD_BUILD)/pnr/BLOCK $(PD_BUILD)/eq/BLOCK $(PD_BUILD)/sim/BLOCK; \
 	  $(PD_MAKE) pd-block-BLOCK || echo "FAIL block BLOCK"; \
-	  $(PD_MAKE) pd-reset-BLOCK || true'
+	  $(PD_MAKE) pd-reset-BLOCK || true',true)
+ifeq ($(PD_NETLIST_TESTS),1)
 	@$(PD_MAKE) pd-netlist-test || true
 	@rm -f $(PD_TOP_DIR)/top_test.result
 	@$(PD_MAKE) pd-top-test-synth && $(PD_MAKE) pd-top-test || true
-	@python3 tools/pnr_figures.py pnr $(PD_BUILD) $(PD_BLOCKS) > $(PD_BUILD)/pnr_summary.txt; \
-	  rc=$$?; cat $(PD_BUILD)/pnr_summary.txt; exit $$rc
+endif
+	@python3 tools/pnr_figures.py pnr $(PD_BUILD) $(if $(filter 1,$(PD_NETLIST_TESTS)),--netlist-tests) \
+	  $(PD_BLOCKS) > $(PD_SUMMARY); rc=$$?; cat $(PD_SUMMARY); exit $$rc
 
 # TOP-LEVEL TEST ON A NETLIST
 # izs_top holds no logic of its own, only the nets between its eleven units. Each unit is

@@ -121,12 +121,20 @@ def block_figures(build, block):
         for match in re.finditer(r"^corner (\S+) setup_slack (\S+) hold_slack (\S+)", corners, re.M):
             row[f"{match.group(1)}_setup"] = float(match.group(2))
             row[f"{match.group(1)}_hold"] = float(match.group(3))
-        for key in ("cells", "area", "unrouted_nets", "slew_violations", "capacitance_violations"):
+        for key in ("cells", "area", "unrouted_nets", "slew_violations", "capacitance_violations",
+                    "slew_worst_slack"):
             row[key] = float(field(corners, rf"^{key} (\S+)", "6_corners.rpt"))
+        violators = read(base / "reports" / "asap7" / block / "base" / "6_slew.rpt")
+        row["violators"] = [" ".join(line.split()) for line in violators.splitlines()
+                            if "VIOLATED" in line]
         route = json.loads(read(base / "logs" / "asap7" / block / "base" / "5_2_route.json"))
         row["drc"] = route["detailedroute__route__drc_errors"]
     except (Missing, KeyError, ValueError) as error:
         problems.append(f"layout: {error}")
+
+    for key in ("commit", "seconds"):
+        path = base / key
+        row[key] = path.read_text().strip() if path.is_file() else None
 
     try:
         row["eqcheck"] = int(read(build / "eq" / block / "exit_code").strip())
@@ -152,6 +160,8 @@ def block_figures(build, block):
     for key in ("slew_violations", "capacitance_violations"):
         if row.get(key, 0) != 0:
             problems.append(f"{key} {row[key]:.0f}")
+    for line in row.get("violators", [])[:5]:
+        problems.append(f"over limit: {line}")
     if row.get("eqcheck") not in (None, 0):
         problems.append(f"eqcheck exit {row['eqcheck']}")
     if row.get("reset") not in (None, "PASS"):
@@ -161,9 +171,10 @@ def block_figures(build, block):
     return row, problems
 
 
-def pnr_main(build, blocks):
+def pnr_main(build, blocks, netlist_tests):
     status = 0
-    header = "block    cells   area_um2  WC_setup  WC_hold  BC_setup  BC_hold  drc  unrouted  eqcheck  reset"
+    header = ("block    commit          cells   area_um2  WC_setup  WC_hold  BC_setup  BC_hold"
+              "  slew(worst ps)  drc  unrouted  eqcheck  reset  layout_s")
     print(header)
     details = []
     for block in blocks:
@@ -173,47 +184,63 @@ def pnr_main(build, blocks):
             value = row.get(key)
             return form.format(value) if value is not None else "-"
 
-        print(f"{block:8s} {show('cells', '{:6.0f}')} {show('area', '{:9.1f}')} "
+        slew = "-"
+        if row.get("slew_violations") is not None and row.get("slew_worst_slack") is not None:
+            slew = f"{row['slew_violations']:.0f} ({row['slew_worst_slack']:.1f})"
+        print(f"{block:8s} {row.get('commit') or '-':14s} {show('cells', '{:6.0f}')} "
+              f"{show('area', '{:10.1f}')} "
               f"{show('WC_setup', '{:9.1f}')} {show('WC_hold', '{:8.1f}')} "
-              f"{show('BC_setup', '{:9.1f}')} {show('BC_hold', '{:8.1f}')} "
+              f"{show('BC_setup', '{:9.1f}')} {show('BC_hold', '{:8.1f}')} {slew:>15s} "
               f"{show('drc', '{:4d}')} {show('unrouted_nets', '{:9.0f}')} "
-              f"{show('eqcheck', '{:8d}')}  {row.get('reset', '-')}")
+              f"{show('eqcheck', '{:8d}')}  {row.get('reset') or '-':5s} {row.get('seconds') or '-':>9s}")
         for problem in problems:
             details.append(f"FAIL {block}: {problem}")
             status = 1
-    netlist_test = Path(build) / "sim" / "netlist_test.result"
-    if netlist_test.is_file():
-        result = netlist_test.read_text().split()
-        print(f"netlist unit test: {' '.join(result)}")
-        if not result or result[0] != "PASS":
-            details.append("FAIL netlist unit test")
+
+    # The netlist tests belong to the plain make pnr. A call for some blocks leaves them out and
+    # says so, and its PASS covers only the blocks.
+    if netlist_tests:
+        netlist_test = Path(build) / "sim" / "netlist_test.result"
+        if netlist_test.is_file():
+            result = netlist_test.read_text().split()
+            print(f"netlist unit test: {' '.join(result)}")
+            if not result or result[0] != "PASS":
+                details.append("FAIL netlist unit test")
+                status = 1
+        else:
+            details.append("FAIL netlist unit test: no result")
+            status = 1
+        top_test = Path(build) / "sim" / "top_test" / "top_test.result"
+        if top_test.is_file():
+            result = top_test.read_text().split()
+            print(f"netlist top-level test: {' '.join(result)}")
+            if not result or result[0] != "PASS":
+                details.append("FAIL netlist top-level test")
+                status = 1
+        else:
+            details.append("FAIL netlist top-level test: no result")
             status = 1
     else:
-        details.append("FAIL netlist unit test: no result")
-        status = 1
-    top_test = Path(build) / "sim" / "top_test" / "top_test.result"
-    if top_test.is_file():
-        result = top_test.read_text().split()
-        print(f"netlist top-level test: {' '.join(result)}")
-        if not result or result[0] != "PASS":
-            details.append("FAIL netlist top-level test")
-            status = 1
-    else:
-        details.append("FAIL netlist top-level test: no result")
+        print("netlist unit test: not part of this call")
+        print("netlist top-level test: not part of this call")
+    if not blocks and not netlist_tests:
+        details.append("FAIL nothing to check")
         status = 1
     for line in details:
         print(line)
     if status == 0:
-        print("PASS pnr")
+        print("PASS pnr" if netlist_tests else "PASS pnr of " + " ".join(blocks) + " (no netlist tests)")
     return status
 
 
 def main(argv):
     if len(argv) >= 2 and argv[0] == "synth":
         return synth_main(argv[1])
-    if len(argv) >= 3 and argv[0] == "pnr":
-        return pnr_main(argv[1], argv[2:])
-    print("usage: pnr_figures.py synth FOLDER | pnr PD_BUILD BLOCK..")
+    if len(argv) >= 2 and argv[0] == "pnr":
+        netlist_tests = "--netlist-tests" in argv[2:]
+        blocks = [name for name in argv[2:] if name != "--netlist-tests"]
+        return pnr_main(argv[1], blocks, netlist_tests)
+    print("usage: pnr_figures.py synth FOLDER | pnr PD_BUILD [--netlist-tests] [BLOCK..]")
     return 2
 
 
