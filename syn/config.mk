@@ -47,6 +47,13 @@ export SLEW_MARGIN = 10
 ifeq ($(DESIGN_NAME),izs_tree2)
 export SLEW_MARGIN = 20
 endif
+# izs_tree1 and izs_tree2 repair slew once more after the timing repair of global routing. That
+# repair left 189 pins of izs_tree1 over the limit by the global-route estimate, most of them on
+# its own rebuffers and rebuilt logic, and the pins over the limit after extraction were among
+# them.
+ifneq ($(filter izs_tree1 izs_tree2,$(DESIGN_NAME)),)
+export POST_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/final_slew_repair.tcl
+endif
 # Hold is repaired to 10 ps over zero, because repair at a zero margin left ends a fraction of a
 # picosecond short once the routed wires were extracted.
 export HOLD_SLACK_MARGIN = 10
