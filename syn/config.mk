@@ -43,16 +43,13 @@ export TNS_END_PERCENT = 100
 # ended 5 ps over the limit once the routed wires were extracted.
 export SLEW_MARGIN = 10
 # izs_tree2 ended two pins up to 18 ps over the slew limit at WC with the 10% margin, and one pin
-# 12 ps over with 20%, so it keeps 20%. izs_tree1 did worse with 20% than with 10%.
+# 12 ps over with 20%, so it keeps 20%. izs_tree1 did worse with 20% than with 10%. A second
+# repair_design after the timing repair of global routing, as a POST_GLOBAL_ROUTE_TCL hook, was
+# tried in both units and is not used, because each then ended two pins over (izs_tree1 up to
+# 6.4 ps, izs_tree2 up to 14.7 ps). In izs_tree1 both pins were ones that the global-route
+# estimate had not shown over the limit.
 ifeq ($(DESIGN_NAME),izs_tree2)
 export SLEW_MARGIN = 20
-endif
-# izs_tree1 and izs_tree2 repair slew once more after the timing repair of global routing. That
-# repair left 189 pins of izs_tree1 over the limit by the global-route estimate, most of them on
-# its own rebuffers and rebuilt logic, and the pins over the limit after extraction were among
-# them.
-ifneq ($(filter izs_tree1 izs_tree2,$(DESIGN_NAME)),)
-export POST_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/final_slew_repair.tcl
 endif
 # Hold is repaired to 10 ps over zero, because repair at a zero margin left ends a fraction of a
 # picosecond short once the routed wires were extracted.
