@@ -27,10 +27,13 @@ The layout settings are in ``syn/config.mk``. A unit is laid out from the same f
 setting ``DESIGN_NAME`` to the unit on the make command line, and the file picks the few
 settings that differ by that name. The core is 40% utilized at a placement density of 0.6, the
 macros have a 10 um halo (2 um in ``izs_tree2``), hold is repaired with a 10 ps margin and
-slew with a 10% margin.
+slew with a 10% margin (20% in ``izs_tree2``). In ``izs_tree1`` and ``izs_tree2`` slew is
+repaired once more after the timing repair of global routing (``syn/final_slew_repair.tcl``,
+below).
 ``syn/final_corners.tcl`` runs at the end of the flow on the extracted parasitics and writes
-the worst setup and hold slack at each corner, the unrouted nets, slew and load violations,
-and the cell count and area without fillers and taps.
+the worst setup and hold slack at each corner, the unrouted nets, slew and load violations
+with the worst slew slack and the pins over their limit, and the cell count and area without
+fillers and taps.
 
 Targets
 -------
@@ -50,6 +53,10 @@ Targets
   ``td_rd_err`` of ``izs_rdma``, which ``f_done`` qualifies). Last, two tests run on netlists
   in place of the RTL: the unit test ``sched_flow`` on the synthesized netlist of
   ``izs_sched``, and the top-level test ``top_pass0`` on a netlist of ``izs_top``.
+- ``make pnr PD_BLOCKS=BLOCK`` runs the steps of one block and leaves the two netlist tests
+  out. Its summary, ``build/pd/pnr_summary_BLOCK.txt``, says that they were not part of the
+  call. ``make pnr PD_BLOCKS= PD_NETLIST_TESTS=1`` runs the two netlist tests alone. A plain
+  ``make pnr`` runs every block and both tests, and passes only when all of them pass.
 
 Both targets are defined in ``tools/pd.mk``.
 
@@ -202,86 +209,142 @@ paths are the route-out select of the tree2 butterfly (``p4_stage_reg`` to
 Layout, unit by unit
 ~~~~~~~~~~~~~~~~~~~~
 
-The table holds the last run of each block, from the one ``syn/config.mk`` and
-``syn/izs_top.sdc``, each through the steps of ``make pnr`` for one block
-(``make pd-block-BLOCK pd-reset-BLOCK``), not inside one call of ``make pnr``. The RTL column
-names the commit of the run. The RTL of each unit in those commits is that of this tree,
-except for the first ``izs_wdma`` run, which came before the select change described below.
-Where a block was run twice, both runs are given, the first above.
+Each row of the table below is one call of ``make pnr PD_BLOCKS=BLOCK`` on 21 December, from
+the one ``syn/config.mk`` and ``syn/izs_top.sdc``, with ``PD_THREADS`` 4 for ``izs_tree1`` and
+2 for the others. Each call synthesized the block, laid it out, checked the equivalence of the
+routed netlist and ran the reset check of the synthesized netlist, and its summary is the row.
+The commit column names the commit at the start of the layout. Every commit named holds the
+present RTL of every unit, and they differ only in the flow: ``132f68b`` is the flow before the
+second slew repair of ``izs_tree1`` and ``izs_tree2`` (below), ``10c98ae`` and ``b15ebe6`` add
+it, ``9788ff6`` adds the two-link equivalence route of ``izs_ingest`` and ``izs_tree1``, and
+``cf43be4`` drops the second slew repair again. The ``izs_tree1`` call of ``b15ebe6`` took the
+two-link route in its equivalence step, because the route was merged while the block was being
+routed and that step reads the make include when it starts.
+Where a block was run twice, both calls are given, the first above.
 
 Slack is in ps at the WC and BC corners after extraction, and the slew column counts the pins
 over their slew limit at WC after extraction (with the worst excess). Cells and area count no
 fillers or taps, and include the macros (1 in ``izs_sched``, 8 in ``izs_regs``, 1 in
 ``izs_rdma``, 41 in ``izs_wdma``, 43 in ``izs_scrunch``, 2 in ``izs_ingest``, 80 in
-``izs_tree1`` and 512 in ``izs_tree2``). Every run had no router DRC violation, no unrouted net
+``izs_tree1`` and 512 in ``izs_tree2``). Every call had no router DRC violation, no unrouted net
 and no load violation. The reset column is the check of the synthesized netlist from unknown
-register values, and the time column is that of the router's flow alone.
+register values, and the time column is that of the router's flow alone. The machine was
+shared with the other jobs of the team (a load of 18 to 32 on 8 cores), and at most two blocks
+were in synthesis or layout at a time.
 
 =========== ===== ======= ======== =========== ======== ======= ======== ======= =========== =========== ===== =======
-Block       Beams RTL     Cells    Area um^2   WC setup WC hold BC setup BC hold Slew        Equivalence Reset Time, s
+Block       Beams Commit  Cells    Area um^2   WC setup WC hold BC setup BC hold Slew        Equivalence Reset Time, s
 =========== ===== ======= ======== =========== ======== ======= ======== ======= =========== =========== ===== =======
-izs_skid    -     d241bcf      316        40.3   1116.4    26.3   1272.1    24.4 0           proved      pass
-izs_fifo    -     d241bcf      647        83.6    969.3    25.5   1199.7    23.2 0           proved      pass
-izs_regs    64    4ae64ee   10,903     8,638.8    300.3    71.8    625.1    24.5 0           proved      pass      158
-izs_sched   8     95e48d3   26,056     5,017.5    273.1    60.4    651.8    10.5 0           proved      pass      368
-izs_rdma    64    95e48d3   17,558     5,089.3    625.1    55.5    740.1     9.0 0           proved      pass      112
-izs_wdma    8     95e48d3   57,863   119,961.5     -1.2    51.2    460.6     7.1 0           proved      pass    1,098
-izs_wdma    8     4ae64ee   55,929   119,791.6    116.5    52.5    478.0    11.2 0           proved      pass      554
-izs_ingest  8     4ae64ee   43,569     9,378.5    250.3    37.7    631.2     9.7 0           no answer   pass      350
-izs_scrunch 64    1172fc3   52,671   130,806.6     79.6    47.8    799.6    12.8 0           proved      pass      478
-izs_tree1   8     d241bcf  261,368   250,207.7     18.7    52.6    492.9    11.6 1 (1.1 ps)  no answer   pass    6,979
-izs_tree1   8     15ddeb8  241,370   248,136.4     -7.9    51.4    488.8     7.1 3 (7.2 ps)  no answer   pass    3,086
-izs_tree2   64    15ddeb8  157,604   199,024.5    150.2    32.4    805.8     9.3 2 (17.9 ps) proved      pass    2,249
-izs_tree2   64    80369ca  158,030   198,936.6    135.8    36.9    807.0    10.3 1 (11.8 ps) proved      pass    1,831
-izs_detrend 64    95e48d3  122,830    17,419.5    102.0    23.4    461.6     8.5 0           proved      pass      828
-izs_boxcar  64    d241bcf  231,018    34,923.8    183.6    29.9    594.8     7.7 0           proved      pass    3,159
-izs_cand    8     d241bcf  218,098    34,873.1    111.0    37.7    495.8    10.0 0           proved      pass    2,567
+izs_skid    -     cf43be4      316        40.3   1116.4    26.3   1272.1    24.4 0           proved      pass       82
+izs_fifo    -     cf43be4      647        83.6    969.3    25.5   1199.7    23.2 0           proved      pass       70
+izs_regs    64    10c98ae   10,903     8,638.8    300.3    71.8    625.1    24.5 0           proved      pass      165
+izs_sched   8     10c98ae   26,056     5,017.5    273.1    60.4    651.8    10.5 0           proved      pass      283
+izs_rdma    64    10c98ae   17,558     5,089.3    625.1    55.5    740.1     9.0 0           proved      pass      126
+izs_wdma    8     b15ebe6   55,929   119,791.6    116.5    52.5    478.0    11.2 0           proved      pass      982
+izs_ingest  8     10c98ae   43,569     9,378.5    250.3    37.7    631.2     9.7 0           no answer   pass      262
+izs_ingest  8     9788ff6   43,569     9,378.5    250.3    37.7    631.2     9.7 0           proved      pass      228
+izs_scrunch 64    9788ff6   52,671   130,806.6     79.6    47.8    799.6    12.8 0           proved      pass      342
+izs_tree1   8     132f68b  261,368   250,207.7     18.7    52.6    492.9    11.6 1 (1.1 ps)  no answer   pass    3,953
+izs_tree1   8     b15ebe6  261,745   250,239.3     16.0    52.9    493.2    12.4 2 (6.4 ps)  proved      pass    2,889
+izs_tree2   64    132f68b  158,030   198,936.6    135.8    36.9    807.0    10.3 1 (11.8 ps) proved      pass    4,503
+izs_tree2   64    10c98ae  158,077   198,942.6    135.3    36.6    807.4    10.5 2 (14.7 ps) proved      pass    2,161
+izs_detrend 64    cf43be4  122,830    17,419.5    102.0    23.4    461.6     8.5 0           proved      pass      474
 =========== ===== ======= ======== =========== ======== ======= ======== ======= =========== =========== ===== =======
 
-Ten of the thirteen blocks meet every check on their present RTL: ``izs_skid``, ``izs_fifo``,
-``izs_regs``, ``izs_sched``, ``izs_rdma``, ``izs_wdma``, ``izs_scrunch``, ``izs_detrend``,
-``izs_boxcar`` and ``izs_cand``. ``izs_ingest`` meets every layout check, and its equivalence
-check is below. The unit test ``sched_flow`` passed on the synthesized netlist
-of ``izs_sched`` on commit ``95e48d3`` (``make pd-netlist-test``).
+Nine blocks met every check in their last call: ``izs_skid``, ``izs_fifo``, ``izs_regs``,
+``izs_sched``, ``izs_rdma``, ``izs_wdma``, ``izs_ingest``, ``izs_scrunch`` and
+``izs_detrend``. ``izs_tree2`` misses a slew limit at WC and meets every other check.
+``izs_tree1`` misses slew limits at WC in both calls, and only the routed netlist of its second
+call was proved equal. The unit test ``sched_flow`` passed on the synthesized netlist
+of ``izs_sched`` on commit ``95e48d3`` (``make pd-netlist-test``). No call with the netlist
+tests (``PD_NETLIST_TESTS=1``) was run on 21 December.
 
-The runs of this tree were made on a machine with fewer other jobs than before (a load of 8 to
-26 on 8 cores), two to four blocks at a time on one to three threads each. The
-out-of-memory handler stopped none of them. The first ``izs_wdma`` run of ``4ae64ee`` ended on
-a full disk in the fill step and was started again from the beginning.
+``izs_cand`` and ``izs_boxcar``, the two largest units, were not laid out again in one call,
+for want of time on the shared machine. Their last runs, on commit ``d241bcf``, went through
+the steps of ``make pnr`` for one block (``make pd-block-BLOCK pd-reset-BLOCK``), and their RTL
+there is that of this tree:
 
-``izs_wdma`` on ``95e48d3`` missed setup at WC by 1.2 ps from the input ``cw_valid`` to the
-write-response queue. The carry fence had put the job end ahead of the carry record in the
-queue's word select, so the carry input passed two select levels, behind the long hold-repair
-chains that every input of a unit gets (the clock reaches its registers some 390 ps after the
-port, while the minimum input delay is 50 ps). The job end now takes the last branch of the
-select, which it can, because a marker that could load holds the queue's room. The run on
-``4ae64ee`` met setup with 116.5 ps to spare.
+=========== ===== ======= ======== =========== ======== ======= ======== ======= ===== =========== ===== =======
+Block       Beams Commit  Cells    Area um^2   WC setup WC hold BC setup BC hold Slew  Equivalence Reset Time, s
+=========== ===== ======= ======== =========== ======== ======= ======== ======= ===== =========== ===== =======
+izs_boxcar  64    d241bcf  231,018    34,923.8    183.6    29.9    594.8     7.7 0     proved      pass    3,159
+izs_cand    8     d241bcf  218,098    34,873.1    111.0    37.7    495.8    10.0 0     proved      pass    2,567
+=========== ===== ======= ======== =========== ======== ======= ======== ======= ===== =========== ===== =======
 
-``izs_scrunch`` now meets every check. Its two earlier runs on commit ``66b450f``, before the
-shut flags, each missed once: one slew pin 4.9 ps over at WC without the slew margin, and BC
-hold by 9.0 ps with the 10% margin that ``syn/config.mk`` now sets for every block.
+An earlier ``izs_wdma`` run, on commit ``95e48d3``, missed setup at WC by 1.2 ps from the input
+``cw_valid`` to the write-response queue. The carry fence had put the job end ahead of the carry
+record in the queue's word select, so the carry input passed two select levels, behind the long
+hold-repair chains that every input of a unit gets (the clock reaches its registers some 390 ps
+after the port, while the minimum input delay is 50 ps). The job end now takes the last branch
+of the select, which it can, because a marker that could load holds the queue's room.
 
-``izs_tree1`` misses after two runs. The first (commit ``d241bcf``, 10% slew margin) left one
-pin at WC, the input ``B`` of ``_240450_``, at 321.1 ps against 320 ps. Its detailed routing
-was started again from the saved global route after the out-of-memory handler stopped the
-first attempt, so its time is the sum of 4,642 s and 2,337 s. The second, with a 20% slew
-margin for this unit, did worse: three pins up to 7.2 ps over (``rebuffer9587``) and setup
-missed at WC by 7.9 ps. ``syn/config.mk`` therefore keeps the 10% margin for ``izs_tree1``.
-Its 80 delay-line macros set the core at 599,006 um^2 for 40% utilization, and the clock tree
-reaches the registers 651 to 738 ps after the port, so hold repair puts tens of thousands of
-buffers on the input paths. The equivalence check of its routed netlist has given no answer in
+Two earlier ``izs_scrunch`` runs on commit ``66b450f``, before the shut flags, each missed once:
+one slew pin 4.9 ps over at WC without the slew margin, and BC hold by 9.0 ps with the 10%
+margin that ``syn/config.mk`` now sets for every block.
+
+Slew in ``izs_tree1`` and ``izs_tree2``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flow is deterministic here. The calls of ``132f68b`` gave exactly the figures of the
+earlier runs with the same settings (``izs_tree1`` on ``d241bcf``, ``izs_tree2`` on
+``80369ca``), so a single call shows the effect of a setting.
+
+The pins over their limit after extraction, and their nets, were these:
+
+- ``izs_tree1``, ``132f68b``: ``_240450_/B`` at 321.1 ps. Its net is driven by
+  ``rebuffer54513`` (BUFx3), a buffer of the timing repair, behind an AO332 gate, and has one
+  load. The pins are some 92 um apart, and the wire is 270 um after detailed routing (297 um
+  after global routing), 40.5 fF.
+- ``izs_tree2``, ``132f68b``: ``rebuffer48880/A`` at 331.8 ps. Its net is driven by
+  ``rebuffer48878`` (BUFx10) behind ``rebuffer48877`` (BUFx2), a chain of the timing repair's
+  buffers behind an AO332 gate with three loads in all. The driver stands at x = 33 um and the
+  far load at (212, 395) um, with 58 tile macros in the box between them, and the wire is
+  324 um (359 um after global routing), 55.9 fF.
+- ``izs_tree1``, ``b15ebe6``: ``remap64315/A`` and ``hold_reg[214]/D`` of ``g_bank[3]``, both at
+  326.4 ps on one net. It is driven by ``remap141130`` (OR5x2), logic that the timing repair
+  rebuilt, and its two loads lie some 50 um away at the end of 192 um of wire (32.1 fF).
+- ``izs_tree2``, ``10c98ae``: ``rebuffer48880/A`` again at 334.7 ps, and ``rebuffer49073/A`` at
+  330.4 ps, on a net that runs the same way from ``rebuffer49071`` (BUFx12f) at x = 33 um,
+  331 um long.
+
+None of these nets has an antenna diode, and detailed routing left each wire shorter than the
+global route or at most 4 um longer, so neither the diodes of the last antenna repair nor the
+detailed route added the load. No register with a wide fan-out drives them, so no register was
+split in the RTL. Each net is a long wire behind a buffer or a gate of the timing repair. The
+timing repair after global routing comes after the slew repair there and keeps no slew margin,
+and by the global-route estimate it left 189 pins of ``izs_tree1`` over the limit (``_240450_/B`` at 411 ps) and 29 of
+``izs_tree2``. The estimate is pessimistic for most nets and not for all, so a margin on it does
+not bound the slew after extraction.
+
+We tried these settings, each in one run per unit:
+
+- a 20% slew margin, in earlier runs. ``izs_tree2`` went from two pins (up to 17.9 ps) to one
+  (11.8 ps) and keeps it. ``izs_tree1`` went from one pin (1.1 ps) to three (up to 7.2 ps) and
+  missed setup at WC by 7.9 ps, so it keeps 10%;
+- a second slew repair after the timing repair of global routing, ``repair_design`` with the
+  unit's margin in a ``POST_GLOBAL_ROUTE_TCL`` hook (commit ``10c98ae``). It repaired 322 nets of
+  ``izs_tree1`` and 39 of ``izs_tree2``, but 12 and 51 drivers stayed short of the margin, and
+  each unit ended with two pins over (up to 6.4 and 14.7 ps). The hook was dropped again in
+  commit ``cf43be4``, so the settings of this tree are those of the ``132f68b`` calls.
+
+Not tried: repeaters on the long wires of ``izs_tree2`` before routing (``repair_design
+-max_wire_length`` after placement), and a slew repair after detailed routing with incremental
+routing.
+
+``izs_tree1`` has 80 delay-line macros, which set the core at 599,006 um^2 for 40%
+utilization, and the clock tree reaches the registers 651 to 738 ps after the port, so hold
+repair puts tens of thousands of buffers on the input paths (48,887 at the clock tree step of
+the ``132f68b`` call, where it stopped at its buffer limit, and 21,322 after global routing).
+The equivalence check of its routed netlist has given no answer in
 four runs: after 1,200 s twice, after 2,020 s of a 3,600 s budget, when it found no relation
 between the registers of the two designs and asked for the reset, and after 3,467 s of
 3,600 s with ``rst_n`` named as the reset, at a peak of 4.6 GB, because the reset leaves most
-registers unset.
+registers unset. The direct job gave no answer again in the call of ``132f68b`` (exit 2), and
+the two-link route proved the routed netlist of the call of ``b15ebe6`` (exit 0).
 
-``izs_tree2`` misses after two runs on its present RTL, the sub-bank select of the tree2
-buffers. With the 10% margin two pins ended over their slew limit at WC, ``rebuffer48875`` by
-17.9 ps and ``rebuffer48880`` by 1.0 ps. With a 20% margin for this unit, which
-``syn/config.mk`` keeps, only ``rebuffer48880`` remained, 11.8 ps over. Both runs met every
-other check, within the 5,400 s limit, and both routed netlists were proved equal. An earlier
-run on commit ``d241bcf`` was stopped by that limit on a machine loaded to 25 to 45. Global
-placement took 16 to 19 minutes in every run, and hold repair added some 8,400 buffers.
+``izs_tree2`` met every check on commit ``66b450f``, before the sub-bank select of its buffers.
+An earlier run on commit ``d241bcf`` was stopped by the 5,400 s limit on a machine loaded to 25
+to 45, and global placement took 16 to 19 minutes in every earlier run.
 
 The equivalence check of ``izs_ingest`` does not decide. On commit ``66b450f`` it used up a
 budget of 1,200 s without pairing the registers of the two designs, and on commit ``d241bcf``,
@@ -295,6 +358,8 @@ the check counts as a failure.
 On the present RTL (commit ``4ae64ee``) the same job again ended with no answer after 3,185 s
 of its 3,600 s budget, for the same reasons: no relation was found between the registers, 13
 registers of the reference have no partner, and the reset leaves registers unset.
+In the call of ``make pnr PD_BLOCKS=ingest`` on commit ``9788ff6``, with the two-link route, the
+routed netlist was proved equal (exit 0).
 
 The four largest units were synthesized again on commit ``d241bcf`` as the first step of
 ``make pd-block-BLOCK``. The estimate is the synthesis slack with the buffers, wires and clock
@@ -361,20 +426,19 @@ Unmet items
 Each item below had two runs or more, and its best figure is given. ``make pnr`` fails on
 them.
 
-- ``izs_tree1`` misses one slew limit at WC by 1.1 ps (best of two runs, commit ``d241bcf``),
-  and the equivalence check of its routed netlist has given no answer in four runs of up to
-  3,600 s.
-- ``izs_tree2`` misses one slew limit at WC by 11.8 ps (best of two runs on its present RTL,
-  commit ``80369ca``). It met every check on commit ``66b450f``, before the sub-bank select
-  of its buffers.
-- The equivalence check of ``izs_ingest`` gives no answer (exit 2): after 1,200 s on commit
-  ``66b450f``, after 3,600 s with the reset named on commit ``d241bcf``, and after 3,185 s of 3,600 s with the reset named on the present RTL.
+- ``izs_tree1`` misses one slew limit at WC by 1.1 ps (``make pnr PD_BLOCKS=tree1`` on commit
+  ``132f68b``, best of three settings). That call's routed netlist gave no answer in the direct
+  equivalence job. The call of ``b15ebe6``, whose routed netlist was proved equal in two links,
+  missed two slew limits by up to 6.4 ps with the second slew repair that was dropped again.
+- ``izs_tree2`` misses one slew limit at WC by 11.8 ps (``make pnr PD_BLOCKS=tree2`` on commit
+  ``132f68b``, best of three settings). It met every check on commit ``66b450f``, before the
+  sub-bank select of its buffers.
 - The top-level test ``top_pass0`` has not run to its end on the netlists of the units. Four
   runs in the simulator were stopped by the out-of-memory handler at 4.3 to 8.5 GB, the longest
   after 30 minutes, and one run under Verilator was stopped after 34 minutes at cycle 922,485,
   before the testbench had seen a job released.
-- No block has passed inside one call of ``make pnr``. Each row of the table is one run of the
-  steps of ``make pnr`` for its block.
+- No plain ``make pnr``, with every block and both netlist tests in one call, has run.
+  ``izs_boxcar`` and ``izs_cand`` were not laid out again in a call of their own.
 - The whole of ``izs_top`` has not been laid out. It is far past 40,000 cells, and only the
   units above were taken through the layout.
 - The port delays count from the clock at the port, and the clock tree of a large unit adds

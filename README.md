@@ -109,7 +109,7 @@ those changes. `make synth`, the layouts of the units they touch and the CI run 
 | line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.8% of lines and 99.1% of branches (97.7% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 83 of the test plan's 83 cover points met, in 4,368 s inside `.ci/run` |
 | CI run time | `.ci/run` | about half an hour | 73 minutes (4,377 s) on a clean clone of this tree with an empty HOME (8 cores, layout and netlist runs beside it at first): lint 29 s, test 1,205 s (126 passed, 0 failed), elab 2 s, mutants 167 s and formal 746 s beside coverage 4,368 s, of which the coverage build of `tb_top` took 1,419 s |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | 994,545 cells, 240,932 registers, 1,364 macros, 2.90 mm^2; setup met with 26 ps to spare on the layout estimate; no RAM over 4,096 bits in flops |
-| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | on the present RTL of each unit, each in one run of the steps of `make pnr`: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_scrunch`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8) meet every check; `izs_ingest` (8) meets every layout check but its equivalence check gives no answer; `izs_tree1` (8) best of two runs misses one slew limit by 1.1 ps at WC, and its equivalence check gave no answer in four runs; `izs_tree2` best of two runs misses one slew limit by 11.8 ps at WC, and meets every other check; `top_pass0` has not run to its end on the netlists of the units (four runs in the simulator stopped for memory at 4.3 to 8.5 GB, one under Verilator stopped at the time limit) |
+| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | on the present RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch` and `izs_detrend` meet every check; `izs_tree1` (8) misses one slew limit by 1.1 ps at WC and that call's equivalence check gave no answer, while the call with a second slew repair (since dropped) missed two by up to 6.4 ps and its routed netlist was proved equal; `izs_tree2` misses one slew limit by 11.8 ps at WC and meets every other check; `izs_boxcar` and `izs_cand` (8) met every check in the steps of `make pnr` on commit `d241bcf` and were not run again in one call; no call with the netlist tests has run; `top_pass0` has not run to its end on the netlists of the units (four runs in the simulator stopped for memory at 4.3 to 8.5 GB, one under Verilator stopped at the time limit) |
 
 ## Known issues
 
@@ -141,11 +141,13 @@ specification or the requirements, or a feature not yet built. This tree is not 
 - A decimated level-1 tree takes 128 cycles back to back against about 96 in the plan,
   because rows arrive 8 per cycle. At 64 beams tree1 was 49.6% busy (`make perf`), so the budget
   holds.
-- `make pnr` does not pass. After two runs each on the present RTL, `izs_tree1` misses one slew
-  limit at WC by 1.1 ps and `izs_tree2` one by 11.8 ps, and the equivalence checks of the routed
-  `izs_tree1` and `izs_ingest` give no answer (four runs of up to 3,600 s for `izs_tree1`, three
-  for `izs_ingest`). No block has passed inside one call of `make pnr`, and the whole `izs_top`
-  has not been laid out. See `doc/physical.rst`.
+- `make pnr` does not pass. On the present RTL `izs_tree1` misses one slew limit at WC by
+  1.1 ps and `izs_tree2` one by 11.8 ps (`make pnr PD_BLOCKS=tree1` and `PD_BLOCKS=tree2`, best
+  of the three settings tried for each unit). The pins are on long wires behind buffers and rebuilt
+  logic of the timing repair after global routing, not on a register's fan-out, and a second
+  slew repair after that step left two pins over in each unit. `izs_boxcar` and `izs_cand` were
+  not run again in one call, no call with the netlist tests has run, and the whole `izs_top` has
+  not been laid out. See `doc/physical.rst`.
 - No top-level test has run to its end on a netlist. `make pd-top-test` runs `top_pass0` on the
   units synthesized one by one at 8 beams (830,407 cells) under the RTL of `izs_top`, which
   holds no logic of its own. The out-of-memory handler stopped all four runs in the simulator,
