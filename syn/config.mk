@@ -43,7 +43,11 @@ export TNS_END_PERCENT = 100
 # ended 5 ps over the limit once the routed wires were extracted.
 export SLEW_MARGIN = 10
 # izs_tree2 ended two pins up to 18 ps over the slew limit at WC with the 10% margin, and one pin
-# 12 ps over with 20%, so it keeps 20%. izs_tree1 did worse with 20% than with 10%.
+# 12 ps over with 20%, so it keeps 20%. izs_tree1 did worse with 20% than with 10%. A second
+# repair_design after the timing repair of global routing, as a POST_GLOBAL_ROUTE_TCL hook, was
+# tried in both units and is not used, because each then ended two pins over (izs_tree1 up to
+# 6.4 ps, izs_tree2 up to 14.7 ps). In izs_tree1 both pins were ones that the global-route
+# estimate had not shown over the limit.
 ifeq ($(DESIGN_NAME),izs_tree2)
 export SLEW_MARGIN = 20
 endif
