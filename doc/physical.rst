@@ -254,8 +254,9 @@ izs_detrend 64    cf43be4  122,830    17,419.5    102.0    23.4    461.6     8.5
 Nine blocks met every check in their last call: ``izs_skid``, ``izs_fifo``, ``izs_regs``,
 ``izs_sched``, ``izs_rdma``, ``izs_wdma``, ``izs_ingest``, ``izs_scrunch`` and
 ``izs_detrend``. ``izs_tree2`` misses a slew limit at WC and meets every other check.
-``izs_tree1`` misses slew limits at WC in both calls, and only the routed netlist of its second
-call was proved equal. The unit test ``sched_flow`` passed on the synthesized netlist
+``izs_tree1`` misses slew limits at WC in both calls. The routed netlist of its second call was
+proved equal inside the call, and that of its first in a call of ``make pd-eq-tree1`` of its own
+(see Equivalence in two links). The unit test ``sched_flow`` passed on the synthesized netlist
 of ``izs_sched`` on commit ``95e48d3`` (``make pd-netlist-test``). No call with the netlist
 tests (``PD_NETLIST_TESTS=1``) was run on 21 December.
 
@@ -281,6 +282,50 @@ of the select, which it can, because a marker that could load holds the queue's 
 Two earlier ``izs_scrunch`` runs on commit ``66b450f``, before the shut flags, each missed once:
 one slew pin 4.9 ps over at WC without the slew margin, and BC hold by 9.0 ps with the 10%
 margin that ``syn/config.mk`` now sets for every block.
+
+Equivalence in two links
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every block but ``izs_ingest`` and ``izs_tree1`` is proved in one job, the routed netlist
+against the RTL reference with the synthesis stages as hints. For those two the single job
+gave no answer within 3,600 s, because the checker found no relation between the registers of
+the two designs and the reset leaves most of them unset. We prove them in two links instead
+(``make pd-eq-BLOCK``, also the equivalence step of ``make pnr``, for the blocks of
+``PD_EQ_CUT``), and the step passes only when both links exit with 0:
+
+- The routed netlist against the synthesized netlist, with the registers paired by name and
+  the strict mode. Layout only adds buffers and resizes cells, so every register has its
+  partner, and the link holds from any state.
+- The synthesized netlist against the RTL, with the registers cut out of both designs along
+  the register record of synthesis. A kept register becomes a shared input and its next
+  value a compare point, a merged one takes its partner, a constant one its constant, and an
+  unused one a free input, and each of their next values is compared too. The checker then
+  compares two designs without state. This shows that for every state of the netlist, the RTL
+  started in the related state gives the same outputs, macro pins and next state on every
+  clock. No reset is assumed.
+
+Two things are let off in the second link. An unknown value of the RTL may take any value,
+and these come from reads past the end of an array that the unit alone can address but the
+engine never does (``age_next_reg`` of ``izs_tree1``, indexed by the six-bit beam field at
+8 beams, and ``start_reg`` and ``start_kind_reg`` of ``izs_ingest``). The check of glitches on
+control pins is off, because the cut design presents macro address pins as compare points
+where the checker expects a pulse. The link also relies on the register names in the record
+of synthesis, which the first link and the reset check of the netlist do not test.
+
+=========== ========================== =========================== ============
+Block       Routed against synthesized Synthesized against the RTL Call
+=========== ========================== =========================== ============
+izs_ingest  20 s, 0.15 GB              413 s, 0.69 GB              ``make pd-eq-ingest``, 1 thread
+izs_tree1   53 s, 0.59 GB              137 s, 1.24 GB              ``make pd-eq-tree1``, 2 threads
+=========== ========================== =========================== ============
+
+Both rows are of commit ``c1f03c0``. The ``izs_tree1`` row is the routed netlist of the
+``132f68b`` call below, whose own equivalence step had run the single job. A copy of the tree1
+netlist with a planted fault gave exit 1 in 290 s. Before the cut, three other ways gave no
+answer on the synthesized ``izs_ingest`` against its RTL: the single job (900 s), the reset
+with unset registers coupled (600 s), and registers paired by name (refused). The cut without
+the stage hints left 7,603 points undecided after 1,800 s. A miter in the open synthesis tool
+proved nothing within 10 minutes, so no open tool is in the route.
 
 Slew in ``izs_tree1`` and ``izs_tree2``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -428,8 +473,10 @@ them.
 
 - ``izs_tree1`` misses one slew limit at WC by 1.1 ps (``make pnr PD_BLOCKS=tree1`` on commit
   ``132f68b``, best of three settings). That call's routed netlist gave no answer in the direct
-  equivalence job. The call of ``b15ebe6``, whose routed netlist was proved equal in two links,
-  missed two slew limits by up to 6.4 ps with the second slew repair that was dropped again.
+  equivalence job of its own step, and was then proved equal in two links by ``make
+  pd-eq-tree1``, a call of its own. The call of ``b15ebe6``, whose routed netlist was proved
+  equal in two links inside the call, missed two slew limits by up to 6.4 ps with the second
+  slew repair that was dropped again.
 - ``izs_tree2`` misses one slew limit at WC by 11.8 ps (``make pnr PD_BLOCKS=tree2`` on commit
   ``132f68b``, best of three settings). It met every check on commit ``66b450f``, before the
   sub-bank select of its buffers.
