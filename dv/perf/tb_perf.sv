@@ -1,4 +1,4 @@
-// Full-load run of izs_top at 64 beams for the throughput and record latency targets.
+// Load runs of izs_top for the throughput, record latency and carry fence figures.
 `include "izs_defs.vh"
 
 package izs_perf_pkg;
@@ -13,9 +13,9 @@ module tb_perf;
   localparam int BEATS = 48;
   localparam int BLOCK = 1024;
   localparam int PASSES = 4;
-  localparam longint FRAME_CYCLES = 31_457;  // 65.536 us at 480 MHz
-  localparam longint BLOCK_CYCLES = BLOCK * FRAME_CYCLES;
-  localparam real LATENCY_TARGET = 1.5;  // native block periods
+  localparam longint NATIVE_FRAME_CYCLES = 31_457;  // 65.536 us at 480 MHz
+  localparam longint BLOCK_CYCLES = BLOCK * NATIVE_FRAME_CYCLES;
+  localparam real LATENCY_TARGET = 1.5;  // native block periods of 65.536 us frames
   localparam int POOL = 16_384;  // noise beats
   localparam int MAX_PULSES = 256;
   localparam int HIST_BINS = 16;  // 0.1 block periods each, the last open
@@ -108,6 +108,11 @@ module tb_perf;
       .irq               (irq)
   );
 
+  // RUN SETTINGS
+  int active_beams = MAX_BEAMS;
+  logic [3:0] pass_en = 4'b1111;
+  longint frame_cycles = NATIVE_FRAME_CYCLES;
+
   izs_tb_axi_mem memory;
   longint cycle = 0;
   int errors = 0;
@@ -190,10 +195,128 @@ module tb_perf;
     end
   end
 
-  // Sink mostly ready, with random stalls
+  // CARRY FENCE MONITOR
+  // Jobs of one (beam, pass) pass through the back end one at a time. A job's tile reads are
+  // taken to begin when a burst of its stream is read again or a third buffer slot is read, and
+  // its carry reads when the record of a trial is read again.
+  localparam longint CARRY_BASE = longint'(MAX_BEAMS) << 25;  // MEM_BASE 0
+  localparam int STREAMS = MAX_BEAMS * PASSES;
+
+  typedef struct {
+    longint tile_start;  // first tile read of the job
+    longint carry_start;  // first carry read of the job
+    longint write_issue;  // last carry write address before it
+    longint write_done;  // response of that write
+  } start_t;
+
+  int tile_epoch[STREAMS];
+  int carry_epoch[STREAMS];
+  bit [3:0] tile_slots[STREAMS];
+  int tile_seen[STREAMS * 16384];  // (stream, slot, region, burst): epoch of its last read
+  int carry_seen[STREAMS * 1024];  // (stream, trial): epoch of its last read
+  longint tile_start[STREAMS];
+  longint carry_aw[STREAMS];
+  longint carry_b[STREAMS];
+  int carry_writes_open[STREAMS];
+  int aw_stream[$];  // stream of each write burst awaiting its response, -1 for block data
+  start_t starts[STREAMS][$];
+
+  initial
+    for (int s = 0; s < STREAMS; s++) begin
+      tile_epoch[s] = 0;
+      carry_epoch[s] = 0;
+      tile_slots[s] = 0;
+      tile_start[s] = -1;
+      carry_aw[s] = -1;
+      carry_b[s] = -1;
+      carry_writes_open[s] = 0;
+    end
+
+  function automatic int carry_stream(logic [39:0] addr);
+    longint offset = longint'(addr) - CARRY_BASE;
+    return int'(offset >> 20) * PASSES + int'((offset >> 18) & 3);
+  endfunction
+
+  function automatic void tile_read(logic [39:0] addr);
+    int stream = int'(addr >> 25) * PASSES + int'((addr >> 23) & 3);
+    int slot = int'((addr >> 21) & 3);
+    int key = ((stream * 4 + slot) * 32 + int'((addr >> 16) & 31)) * 128 + int'((addr >> 9) & 127);
+    bit again = tile_seen[key] == tile_epoch[stream];
+    bit third_slot = !tile_slots[stream][slot] && $countones(tile_slots[stream]) >= 2;
+    if (tile_start[stream] < 0 || again || third_slot) begin
+      tile_epoch[stream]++;
+      tile_slots[stream] = 0;
+      tile_start[stream] = cycle;
+    end
+    tile_slots[stream][slot] = 1;
+    tile_seen[key] = tile_epoch[stream];
+  endfunction
+
+  // A job may issue no carry read before every carry write of the job before it in its
+  // (beam, pass) has had its response.
+  function automatic void carry_read(logic [39:0] addr);
+    int stream = carry_stream(addr);
+    int key = stream * 1024 + int'((addr >> 8) & 1023);
+    if (carry_epoch[stream] == 0 || carry_seen[key] == carry_epoch[stream]) begin
+      start_t start;
+      carry_epoch[stream]++;
+      if (carry_writes_open[stream] != 0)
+        fail($sformatf(
+             "carry read at %h with %0d carry writes of beam %0d pass %0d awaiting response",
+             addr,
+             carry_writes_open[stream],
+             stream / PASSES,
+             stream % PASSES
+             ));
+      start.tile_start = tile_start[stream];
+      start.carry_start = cycle;
+      start.write_issue = carry_aw[stream];
+      start.write_done = carry_b[stream];
+      if (start.write_done >= 0) starts[stream].push_back(start);
+    end
+    carry_seen[key] = carry_epoch[stream];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rif.rst_n === 1'b1) begin
+      if (axi.arvalid === 1'b1 && axi.arready === 1'b1) begin
+        if (longint'(axi.araddr) < CARRY_BASE) tile_read(axi.araddr);
+        else carry_read(axi.araddr);
+      end
+      if (axi.awvalid === 1'b1 && axi.awready === 1'b1) begin
+        if (longint'(axi.awaddr) < CARRY_BASE) aw_stream.push_back(-1);
+        else begin
+          int stream;
+          stream = carry_stream(axi.awaddr);
+          aw_stream.push_back(stream);
+          carry_writes_open[stream]++;
+          carry_aw[stream] = cycle;
+        end
+      end
+      if (axi.bvalid === 1'b1 && axi.bready === 1'b1) begin
+        if (aw_stream.size() == 0) fail("write response with no write burst open");
+        else begin
+          int stream;
+          stream = aw_stream.pop_front();
+          if (stream >= 0) begin
+            carry_writes_open[stream]--;
+            carry_b[stream] = cycle;
+          end
+        end
+      end
+    end
+  end
+
+  // Sink mostly ready, with random stalls and an optional hold
   int cand_ready_pct = 90;
   int cand_ready_run;
-  always @(negedge clk) cand_tready <= rif.rst_n === 1'b1 && $urandom_range(0, 99) < cand_ready_pct;
+  int hold_block = -1;
+  longint hold_cycles = 0;
+  longint hold_from = -1;
+  always @(negedge clk)
+    cand_tready <= rif.rst_n === 1'b1 && !(hold_from >= 0 && cycle >= hold_from &&
+                                           cycle < hold_from + hold_cycles) &&
+                   $urandom_range(0, 99) < cand_ready_pct;
 
   // JOBS
   // A job is keyed by beam, pass and pass block. Its last spectrum is that of its beam in the
@@ -307,11 +430,11 @@ module tb_perf;
   task automatic expect_measured_jobs();
     longint first_frame = longint'(measured_first) * BLOCK;
     longint end_frame = longint'(measured_first + measured_blocks) * BLOCK;
-    for (int beam = 0; beam < MAX_BEAMS; beam++)
+    for (int beam = 0; beam < active_beams; beam++)
       for (int pass = 0; pass < PASSES; pass++)
         for (longint block = 0; last_frame_of(beam, pass, block) < end_frame; block++) begin
           job_t job;
-          if (last_frame_of(beam, pass, block) < first_frame) continue;
+          if (!pass_en[pass] || last_frame_of(beam, pass, block) < first_frame) continue;
           job.last_frame = last_frame_of(beam, pass, block);
           job.measured = 1;
           job.done = 0;
@@ -365,7 +488,7 @@ module tb_perf;
       pulse_t pulse;
       real amp;
       longint span;
-      pulse.beam = $urandom_range(0, MAX_BEAMS - 1);
+      pulse.beam = $urandom_range(0, active_beams - 1);
       pulse.dm = $urandom_range(0, 2000);
       pulse.width = 1 << $urandom_range(0, 8);
       span = frames - pulse.dm - pulse.width - 1;
@@ -403,15 +526,15 @@ module tb_perf;
   endfunction
 
   // STREAM
-  // Frame f starts at cycle start + f x 31,457 and its 64 spectra go out back to back in
-  // increasing beam order, 3,072 beats.
+  // Frame f starts at cycle start + f x frame_cycles and its spectra go out back to back in
+  // increasing beam order, 48 beats each.
   longint stream_start;
   longint frames_limit;
   bit stop_stream = 0;
 
   task automatic send_frame(longint frame);
     logic [127:0] beats[BEATS];
-    for (int beam = 0; beam < MAX_BEAMS; beam++) begin
+    for (int beam = 0; beam < active_beams; beam++) begin
       for (int n = 0; n < BEATS; n++) beats[n] = pool[$urandom_range(0, POOL-1)];
       if (beam_has_pulse(frame, beam)) begin
         logic [7:0] bytes[CHANNELS];
@@ -524,6 +647,70 @@ module tb_perf;
              ratio(b.w_beats - a.w_beats, b.tb_cycle - a.tb_cycle));
   endfunction
 
+  // FENCE REPORT
+  typedef struct {
+    longint count;
+    longint total;
+    longint low;
+    longint high;
+  } stat_t;
+
+  function automatic void add(ref stat_t stat, input longint value);
+    if (stat.count == 0 || value < stat.low) stat.low = value;
+    if (stat.count == 0 || value > stat.high) stat.high = value;
+    stat.count++;
+    stat.total += value;
+  endfunction
+
+  function automatic string shown(stat_t stat);
+    if (stat.count == 0) return "none";
+    return $sformatf("%0d / %.1f / %0d", stat.low, ratio(stat.total, stat.count), stat.high);
+  endfunction
+
+  task automatic report_fence();
+    int fd;
+    int early = 0;
+    stat_t write_time = '{default: 0};
+    stat_t after_write = '{default: 0};
+    stat_t hold = '{default: 0};
+    stat_t after_tile = '{default: 0};
+    stat_t period = '{default: 0};
+
+    fd = $fopen({out_dir, "/fence.txt"}, "w");
+    $fdisplay(fd, "beam pass tile_start carry_start write_issue write_done");
+    foreach (starts[stream, n]) begin
+      start_t start = starts[stream][n];
+      $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", stream / PASSES, stream % PASSES, start.tile_start,
+                start.carry_start, start.write_issue, start.write_done);
+      add(write_time, start.write_done - start.write_issue);
+      add(after_write, start.carry_start - start.write_done);
+      if (start.tile_start < 0) continue;
+      add(hold, start.write_done - start.tile_start);
+      add(after_tile, start.carry_start - start.tile_start);
+      if (start.write_done > start.tile_start) early++;
+    end
+    $fclose(fd);
+
+    // Summary to summary of consecutive blocks of one (beam, pass)
+    foreach (jobs[key]) begin
+      longint earlier = key - 256;
+      if (!jobs[key].done || jobs[key].shed || !jobs.exists(earlier)) continue;
+      if (jobs[earlier].done && !jobs[earlier].shed)
+        add(period, jobs[key].done_cycle - jobs[earlier].done_cycle);
+    end
+
+    $display("");
+    $display("carry fence over %0d job starts with carry reads (cycles, min / mean / max)",
+             after_write.count);
+    $display("  previous job's last carry write, address to response    %s", shown(write_time));
+    $display("  that response to the job's first carry read             %s", shown(after_write));
+    $display("  job's first tile read to that response                  %s", shown(hold));
+    $display("  job's first tile read to its first carry read           %s", shown(after_tile));
+    $display("  summary to summary of consecutive blocks                %s", shown(period));
+    $display("  %0d of %0d jobs read tiles before the previous job's last carry write response",
+             early, hold.count);
+  endtask
+
   // REPORT
   task automatic report(longint final_frames);
     int fd;
@@ -536,6 +723,7 @@ module tb_perf;
     int first = measured_first;
     int last = measured_first + measured_blocks;
     string worst_job = "none";
+    string job_lines[$];
 
     fd = $fopen({out_dir, "/jobs.txt"}, "w");
     $fdisplay(fd, "beam pass block last_frame measured state latency_periods");
@@ -553,6 +741,16 @@ module tb_perf;
                 job.shed ? "shed" : job.done ? "done" : "open", latency);
       if (latency > worst_all) worst_all = latency;
       if (!job.measured) continue;
+      if (job.done && !job.shed && job.last_frame < frames_sent)
+        job_lines.push_back($sformatf(
+                            "  beam %0d pass %0d block %0d: %.4f (%0d cycles, %.3f periods of the run's blocks)",
+                            beam,
+                            pass,
+                            block,
+                            latency,
+                            job.done_cycle - tlast_cycle[job.last_frame][beam],
+                            ratio(job.done_cycle - tlast_cycle[job.last_frame][beam], BLOCK * frame_cycles)
+                            ));
       if (job.shed) shed_count++;
       else if (!job.done) open_count++;
       else begin
@@ -570,12 +768,16 @@ module tb_perf;
 
     $display("");
     $display("=== perf figures");
-    $display("64 beams, passes 1111, SNR_THR 8.0, 1/f^2 remap, %0d frames of 31,457 cycles sent",
-             final_frames);
+    $display("%0d beams, passes %4b, SNR_THR 8.0, 1/f^2 remap, %0d frames of %0d cycles sent",
+             active_beams, pass_en, final_frames, frame_cycles);
     $display(
-        "memory latency %0d cycles (jitter %0d), ready AW %0d%% W %0d%% AR %0d%%, valid R %0d%% B %0d%%, sink ready %0d%%",
-        memory.latency, memory.jitter, memory.aw_ready_pct, memory.w_ready_pct,
+        "memory read latency %0d cycles (jitter %0d), write response %0d to %0d cycles after the last beat, ready AW %0d%% W %0d%% AR %0d%%, valid R %0d%% B %0d%%, sink ready %0d%%",
+        memory.latency, memory.jitter, memory.write_latency, 2 * memory.write_latency,
+        memory.aw_ready_pct, memory.w_ready_pct,
         memory.ar_ready_pct, memory.r_valid_pct, memory.b_valid_pct, cand_ready_run);
+    if (hold_from >= 0)
+      $display("sink held from the start of native block %0d for %0d cycles (cycles %0d to %0d)",
+               hold_block, hold_cycles, hold_from, hold_from + hold_cycles - 1);
     $display(
         "warm-up: native blocks 0 to %0d; measured: native blocks %0d to %0d (frames %0d to %0d)",
         first - 1, first, last - 1, first * BLOCK, last * BLOCK - 1);
@@ -619,6 +821,7 @@ module tb_perf;
     end
     $display("  max %.3f (%s), target %.1f; max over every job of the run %.3f", worst, worst_job,
              LATENCY_TARGET, worst_all);
+    if (measured_total <= 16) foreach (job_lines[i]) $display("%s", job_lines[i]);
     if (measured_total == 0) missed("no measured job");
     if (shed_count != 0) missed($sformatf("%0d measured jobs shed (target 0)", shed_count));
     if (open_count != 0)
@@ -634,6 +837,7 @@ module tb_perf;
         "  AXI %0d read bursts, %0d write bursts, most reads outstanding %0d (memory model %0d)",
         ar_bursts, aw_bursts, outstanding_max_run, memory.max_outstanding);
     $display("  spectrum beats stalled %0d", spec_stalls);
+    report_fence();
   endtask
 
   // Final counters with the sink held, so that record counts match the port exactly
@@ -686,7 +890,17 @@ module tb_perf;
     void'($value$plusargs("MEASURE_BLOCKS=%d", measured_blocks));
     void'($value$plusargs("PULSES=%d", pulses_per_block));
     void'($value$plusargs("CAND_READY_PCT=%d", cand_ready_pct));
+    void'($value$plusargs("ACTIVE_BEAMS=%d", active_beams));
+    void'($value$plusargs("PASS_EN=%b", pass_en));
+    void'($value$plusargs("FRAME_CYCLES=%d", frame_cycles));
+    void'($value$plusargs("HOLD_BLOCK=%d", hold_block));
+    void'($value$plusargs("HOLD_CYCLES=%d", hold_cycles));
     cand_ready_run = cand_ready_pct;
+    if (active_beams < 1 || active_beams > MAX_BEAMS)
+      $fatal(1, "ACTIVE_BEAMS %0d outside 1 to %0d", active_beams, MAX_BEAMS);
+    if (pass_en == 0) $fatal(1, "PASS_EN enables no pass");
+    if (frame_cycles < active_beams * BEATS + 64)
+      $fatal(1, "FRAME_CYCLES %0d too short for %0d spectra", frame_cycles, active_beams);
     if (measured_first < 1)
       $fatal(1, "MEASURE_FIRST %0d: native block 0 is the warm-up", measured_first);
 
@@ -694,7 +908,7 @@ module tb_perf;
     frames_limit = longint'(measured_first + measured_blocks + 2) * BLOCK;
     void'($value$plusargs("FRAMES=%d", frames_limit));
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles))
-      max_cycles = (frames_limit + 64) * FRAME_CYCLES;
+      max_cycles = (frames_limit + 64) * frame_cycles;
     tlast_cycle = new[frames_limit];
     foreach (last_block[b, p]) last_block[b][p] = -1;
 
@@ -710,6 +924,7 @@ module tb_perf;
     memory.ar_ready_pct = 80;
     memory.r_valid_pct = 85;
     memory.b_valid_pct = 90;
+    void'($value$plusargs("WRITE_LATENCY=%d", memory.write_latency));
     rif.mem_base = '0;
 
     rif.rst_n = 0;
@@ -721,8 +936,8 @@ module tb_perf;
 
     // CONFIGURATION
     for (int c = 0; c < CHANNELS; c++) reg_write(`IZS_REG_REMAP_BASE + 16'(4 * c), sweep_row[c]);
-    reg_write(`IZS_REG_BEAMS, MAX_BEAMS);
-    reg_write(`IZS_REG_PASS_EN, 4'b1111);
+    reg_write(`IZS_REG_BEAMS, active_beams);
+    reg_write(`IZS_REG_PASS_EN, pass_en);
     reg_write(`IZS_REG_SNR_THR, 16'h0800);
     reg_write(`IZS_REG_MEM_BASE_LO, 0);
     reg_write(`IZS_REG_MEM_BASE_HI, 0);
@@ -730,15 +945,17 @@ module tb_perf;
     reg_write(`IZS_REG_CMD, `IZS_CMD_RUN);
     reg_read(`IZS_REG_STATUS, status);
     if (!status[0]) fail($sformatf("STATUS %h after RUN", status));
-    $display("[%0d] RUN: 64 beams, passes 1111, %0d pulses, up to %0d frames, %0d measured jobs",
-             cycle, pulses.size(), frames_limit, measured_total);
+    $display("[%0d] RUN: %0d beams, passes %4b, %0d pulses, up to %0d frames, %0d measured jobs",
+             cycle, active_beams, pass_en, pulses.size(), frames_limit, measured_total);
     $fflush();
 
     // Frames on their period, a counter snapshot at each native block start, progress lines
     stream_start = cycle + 16;
+    if (hold_block >= 0 && hold_cycles > 0)
+      hold_from = stream_start + longint'(hold_block) * BLOCK * frame_cycles;
     deadline = -1;
     for (longint frame = 0; frame < frames_limit; frame++) begin
-      while (cycle < stream_start + frame * FRAME_CYCLES) @(posedge clk);
+      while (cycle < stream_start + frame * frame_cycles) @(posedge clk);
       if (frame % BLOCK == 0)
         fork
           automatic int index = int'(frame / BLOCK);
