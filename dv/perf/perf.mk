@@ -11,29 +11,62 @@ PERF_MEASURE_BLOCKS ?= 2
 PERF_FRAMES ?=
 PERF_PULSES ?= 8
 PERF_CAND_READY_PCT ?= 90
+PERF_BEAMS ?= 64
+PERF_PASS_EN ?= 1111
+PERF_FRAME_CYCLES ?=
+PERF_WRITE_LATENCY ?=
 PERF_PLUSARGS = +OUT=$(PERF_DIR) +MEASURE_FIRST=$(PERF_MEASURE_FIRST) \
   +MEASURE_BLOCKS=$(PERF_MEASURE_BLOCKS) +PULSES=$(PERF_PULSES) +CAND_READY_PCT=$(PERF_CAND_READY_PCT) \
-  $(if $(PERF_FRAMES),+FRAMES=$(PERF_FRAMES))
+  +ACTIVE_BEAMS=$(PERF_BEAMS) +PASS_EN=$(PERF_PASS_EN) $(if $(PERF_FRAMES),+FRAMES=$(PERF_FRAMES)) \
+  $(if $(PERF_FRAME_CYCLES),+FRAME_CYCLES=$(PERF_FRAME_CYCLES)) \
+  $(if $(PERF_WRITE_LATENCY),+WRITE_LATENCY=$(PERF_WRITE_LATENCY))
+
+# CARRY FENCE RUN SETTINGS
+# One beam and pass 0 with frames every 320 cycles (at 160 cycles ingest drops spectra). A
+# block then takes longer to arrive than its job takes to run, so the sink is held for two
+# block periods from the start of native block 2, and the jobs queued behind the hold follow
+# each other directly. Write responses come 400 to 800 cycles after the last beat. The
+# latency target stays in native block periods.
+PERF_FENCE_DIR ?= $(BUILD)/perf_fence
+PERF_FENCE_FRAME_CYCLES ?= 320
+PERF_FENCE_BLOCKS ?= 6
+PERF_FENCE_HOLD_BLOCK ?= 2
+PERF_FENCE_HOLD_CYCLES ?= 655360
+PERF_FENCE_WRITE_LATENCY ?= 400
+PERF_FENCE_PLUSARGS = +OUT=$(PERF_FENCE_DIR) +MEASURE_FIRST=1 +MEASURE_BLOCKS=$(PERF_FENCE_BLOCKS) \
+  +PULSES=$(PERF_PULSES) +CAND_READY_PCT=$(PERF_CAND_READY_PCT) +ACTIVE_BEAMS=1 +PASS_EN=0001 \
+  +FRAME_CYCLES=$(PERF_FENCE_FRAME_CYCLES) +WRITE_LATENCY=$(PERF_FENCE_WRITE_LATENCY) \
+  +HOLD_BLOCK=$(PERF_FENCE_HOLD_BLOCK) +HOLD_CYCLES=$(PERF_FENCE_HOLD_CYCLES)
 
 ifndef sim_test
 include tools/flow.mk
 endif
 
 $(eval $(call sim_test,perf_full,dv/perf/tb_perf.f,tb_perf,$(PERF_PLUSARGS)))
-
-.PHONY: perf
+$(eval $(call sim_test,perf_fence,dv/perf/tb_perf.f,tb_perf,$(PERF_FENCE_PLUSARGS)))
 
 # The figures are cut from the log, so a run that ends early still shows what it measured.
-perf:
-	@mkdir -p $(PERF_DIR) && rm -f $(PERF_DIR)/jobs.txt $(PERF_DIR)/figures.txt
+# $(1) test name, $(2) output folder
+define perf_report
+	@mkdir -p $(2) && rm -f $(2)/jobs.txt $(2)/fence.txt $(2)/figures.txt
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -f $(PERF_SELF) test-perf_full SEED=$(SEED) BUILD=$(BUILD) || status=1; \
-	log=$(BUILD)/logs/perf_full.log; \
-	grep -q '^=== perf figures' $$log || { echo "perf: no figures in $$log"; status=1; }; \
-	sed -n '/^=== perf figures/,$$p' $$log > $(PERF_DIR)/figures.txt; \
-	sed -n '1,/^=== perf figures/p' $$log | grep -E '^(MISSED|ERROR)' >> $(PERF_DIR)/figures.txt; \
-	echo "wall time $$(( $$(date +%s) - start )) s" >> $(PERF_DIR)/figures.txt; \
-	cat $(PERF_DIR)/figures.txt; \
-	[ -s $(PERF_DIR)/jobs.txt ] || { echo "perf: no job table"; status=1; }; \
-	if [ $$status -eq 0 ]; then echo "perf: every target met"; else echo "perf: FAILED"; fi; \
+	$(MAKE) --no-print-directory -f $(PERF_SELF) test-$(1) SEED=$(SEED) BUILD=$(BUILD) || status=1; \
+	log=$(BUILD)/logs/$(1).log; \
+	grep -q '^=== perf figures' $$log || { echo "$(1): no figures in $$log"; status=1; }; \
+	sed -n '/^=== perf figures/,$$p' $$log > $(2)/figures.txt; \
+	sed -n '1,/^=== perf figures/p' $$log | grep -E '^(MISSED|ERROR)' >> $(2)/figures.txt; \
+	echo "wall time $$(( $$(date +%s) - start )) s" >> $(2)/figures.txt; \
+	cat $(2)/figures.txt; \
+	[ -s $(2)/jobs.txt ] || { echo "$(1): no job table"; status=1; }; \
+	[ -s $(2)/fence.txt ] || { echo "$(1): no fence table"; status=1; }; \
+	if [ $$status -eq 0 ]; then echo "$(1): every target met"; else echo "$(1): FAILED"; fi; \
 	exit $$status
+endef
+
+.PHONY: perf perf-fence
+
+perf:
+	$(call perf_report,perf_full,$(PERF_DIR))
+
+perf-fence:
+	$(call perf_report,perf_fence,$(PERF_FENCE_DIR))
