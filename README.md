@@ -77,29 +77,28 @@ inputs from elsewhere in `dv/tests/fixtures/`.
 | `make coverage` | line, branch and cover-point coverage of every test under Verilator (in CI) |
 | `make accuracy` | pulse recovery against NumPy brute-force dedispersion and the baseline against SciPy's median filter, on the reference model for every run and on the RTL for the runs of `ACC_RTL_RUNS` (outside CI) |
 | `make accuracy-narrow` | the width-1 S/N that the tree keeps at every pass-0 trial (outside CI) |
-| `make perf` | the full-load run at 64 beams with utilization and job latency (outside CI, about 77 minutes) |
+| `make perf` | the full-load run at 64 beams with utilization and job latency (outside CI, 77 minutes on a quiet machine, 160 on a shared one) |
+| `make perf-fence` | one beam in pass 0 with jobs that follow each other directly: the carry fence's wait and the job latency (outside CI) |
 | `make synth`, `make pnr` | full-size synthesis, and layout unit by unit with equivalence and netlist reset checks (outside CI) |
 
 ## Results
 
 Each figure names the make target that measured it. The targets of the requirements are
-quoted as they stand, and a missed one is also in the known issues. Figures marked with a
-commit were measured on the RTL of that commit. Commit `d241bcf` differs from this tree in the
-fetcher's late cold marks, the register fixes (the whole `BEAMS` word, the `FRAME_HI` capture),
-ingest's arrival drop pulse, and the four changes made since: the carry fence (design review
-R24), drop counting at arrival with runs of dropped slots kept below `BEAMS` (R25 to R27), and
-blocks kept closed after a removal (R28). `make perf` and `make accuracy` were not repeated on
-those changes. `make synth`, the layouts of the units they touch and the CI run were.
+quoted as they stand, and a missed one is also in the known issues. `make perf`, `make
+perf-fence` and `make accuracy` ran on commit `61143dd`, whose RTL is that of this tree. The
+coverage, proof, mutant and CI figures come from the last run of `.ci/run` named in their rows,
+and the layout figures from the commits named in `doc/physical.rst`.
 
 | figure | target | requirement | measured |
 |---|---|---|---|
 | dropped spectra and shed passes over two native blocks at 64 beams, all passes, 400-cycle memory latency, random backpressure | `make perf` | no dropped spectrum, no shed pass | 0 dropped, 0 shed (native blocks 1 and 2 of a 4,097-frame run; passes 1 to 3 enter only through their first, partial blocks) |
 | utilization at that load | `make perf` | reported | tree1 49.6%, tree2 46.9%, back end 37.4%, AXI write 0.211 and read 0.236 beats per cycle (0.332 while the measured jobs run), 32 reads outstanding at most |
-| candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | at most 0.636 block periods over the 240 measured jobs, 0.640 over all 360 jobs of the run |
-| pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | 84.9% (214 of 252: 28 of each width, 63 per pass; 32 pulses scored on the RTL's records of run `p0_0`, 220 on the reference model's records of the other 15 runs); width 1 0%, width 2 64.3%, widths 4 to 256 100%; per pass 85.7%, 84.1%, 85.7%, 84.1%; on `p0_0` the RTL's 505 records equal the model's |
+| candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | at most 0.637 block periods over the 240 measured jobs, 0.640 over all 360 jobs of the run (9,584 s on a shared machine) |
+| candidate latency and carry fence gap with one beam in pass 0, frames every 320 cycles and the output held for two blocks, so that jobs follow each other directly, writes answered after 400 to 800 cycles | `make perf-fence` | within 1.5 block periods | 6 jobs, none dropped or shed, latency at most 0.020 block periods (655,667 cycles); in the 4 jobs that followed the previous one directly the first carry read came 774 to 850 cycles after the first tile read (1 cycle in the others), the last carry write of the previous job having taken 638 to 808 cycles to its response |
+| pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | 84.9% (214 of 252: 28 of each width, 63 per pass; 63 pulses scored on the RTL's records of runs `p0_0` and `p0_1`, 189 on the reference model's records of the other 14 runs); width 1 0%, width 2 64.3%, widths 4 to 256 100%; per pass 85.7%, 84.1%, 85.7%, 84.1%; the RTL's records equal the model's (505 of `p0_0`, 616 of `p0_1`) |
 | reported S/N over NumPy's S/N (median per width) | `make accuracy` | within 20% | 0.848 (width 2), 0.900 (4), 0.999 (8), 1.016 (16), 1.034 (32), 1.050 (64), 1.059 (128), 1.089 (256); every found pulse between 0.803 and 1.186 |
 | width-1 S/N kept by the tree over the 1,024 pass-0 trials | `make accuracy-narrow` | none | mean 0.693 of brute force (0.618 to 1.000, under 0.8 at 97.3% of trials); mean 0.796 of exact per-row delays |
-| baseline within 0.1 sigma of SciPy's median filter over the equivalent window, after the 4,000-sample warm-up | `make accuracy` | 99% of samples | level-2 series of the runs (the RTL's for `p0_0`, the model's for the rest) pooled by pass: 99.26% (pass 0), 99.04% (1), 98.86% (2), 99.15% (3); 19 of 64 (run, beam, pass) groups under 99% (lowest 90.35%); the specified algorithm in NumPy on white noise 99.67% and 99.77%, 97.59% on a 3-sigma sine drift |
+| baseline within 0.1 sigma of SciPy's median filter over the equivalent window, after the 4,000-sample warm-up | `make accuracy` | 99% of samples | level-2 series of the runs (the RTL's for `p0_0` and `p0_1`, the model's for the rest) pooled by pass: 99.26% (pass 0), 99.04% (1), 98.86% (2), 99.15% (3); 19 of 64 (run, beam, pass) groups under 99% (lowest 90.35%); the specified algorithm in NumPy on white noise 99.67% and 99.77%, 97.59% on a 3-sigma sine drift |
 | robust sigma over the standard deviation | `make accuracy` | none | 0.992 to 0.995 |
 | level-1 tree cycles per spectrum tree | `make test` (`tree1_random`) | 160 pass 0, about 96 decimated | 160 pass 0, 128 decimated back to back (97 to 99 beside a pass-0 tree) |
 | level-2 cycles per tile | `make test` (`tree2_stream`) | about 5,120 plus fill | 5,136 compute, 5,656 tile period at full fill and drain rate |
@@ -116,18 +115,19 @@ those changes. `make synth`, the layouts of the units they touch and the CI run 
 
 Each line is a missed target, a failing test kept in the suite, a departure from the
 specification or the requirements, or a feature not yet built. This tree is not a release:
-`make pnr` does not pass, the live-row count departs from the requirements (below), and
-`make perf` and `make accuracy` were not run on the present RTL.
+`make pnr` does not pass, no top-level test has passed on the netlists, and the live-row count
+departs from the requirements (below).
 
-- Pulse recovery is 84.9% against 95% (`make accuracy`, 252 pulses, 32 of them scored on the
+- Pulse recovery is 84.9% against 95% (`make accuracy`, 252 pulses, 63 of them scored on the
   RTL). All 28 width-1 pulses and 10 of 28 width-2 pulses are missed, 37 of the
   38 misses with no candidate at all. The tree keeps 0.693 of a width-1 pulse's brute-force
   S/N on average, which reaches 8.0 at only 2.7% of pass-0 trials (`make accuracy-narrow`,
   design review R12). Delay correction inside each subband is later work.
-- Only run `p0_0` of `make accuracy` ran on the RTL (32 of the 252 pulses, 36,864 frames of
-  four beams in 26 minutes on a quiet machine). The other 15 runs were scored on the reference
-  model, which the tests hold bit-exact to the RTL. Earlier starts of the RTL run on a loaded
-  machine each ended in the simulator's internal fault and restart.
+- Only runs `p0_0` and `p0_1` of `make accuracy` ran on the RTL (63 of the 252 pulses, about
+  50 minutes each on a shared machine), and their records equal the model's. The other 14 runs
+  were scored on the reference model, which the tests hold bit-exact to the RTL. The runs were
+  started as the simulation targets of `make accuracy`, two at a time, and scored with `make
+  accuracy-score`, because `make accuracy` queues every model run ahead of the RTL runs.
 - The baseline misses 99% for pass 2 pooled (98.86%), for 19 of 64 (run, beam, pass) groups,
   and on a 3-sigma sine drift (97.59%), all in `make accuracy`. The NumPy version of the
   specified algorithm gives the same figures on the same series, so this is the scatter of the
@@ -139,6 +139,9 @@ specification or the requirements, or a feature not yet built. This tree is not 
   needs about nine native blocks of input, which was not run (about 77 minutes for this run of
   4,097 frames).
 - `make perf` sends no STOP, so the STOP drain at full load is not measured there.
+- In `make perf` the memory model answers writes 40 to 80 cycles after their last beat. Only
+  reads have the 400-cycle latency of the requirements. `make perf-fence` answers writes after
+  400 to 800 cycles.
 - A decimated level-1 tree takes 128 cycles back to back against about 96 in the plan,
   because rows arrive 8 per cycle. At 64 beams tree1 was 49.6% busy (`make perf`), so the budget
   holds.
@@ -200,8 +203,10 @@ specification or the requirements, or a feature not yet built. This tree is not 
 - A job's carry reads wait for the write responses of every carry write of the previous job of
   its (beam, pass), and a tag whose job still owes that fence is not given to a new job. Where
   the next job of a stream follows its predecessor directly in the back end (one beam and one
-  pass), it waits about one write latency at the job boundary. This was not measured: at 64
-  beams 63 jobs separate the two, and `make perf` was not repeated on the fence.
+  pass), its first carry read waits for the previous job's last write response. `make
+  perf-fence` measured 774 to 850 cycles from the first tile read to the first carry read in
+  such jobs, with writes answered after 400 to 800 cycles, and a latency of at most 0.020 block
+  periods. Whether the wait lengthens the time from one job to the next was not measured.
 - The scheduler tells the blocks of a buffer apart by block bits 3:2 and sheds a block whose
   buffer or overlap buffer was reopened before its DONE. Two bits are enough while the writer
   holds fewer than 16 undone blocks of a stream. This is asserted in simulation, and the
