@@ -244,18 +244,25 @@ pd-top-test:
 # The same test under Verilator 5.052, from a random two-state start drawn from SEED. One
 # Verilator run over all eleven netlists took 5.9 GB before elaboration, so each netlist is made
 # alone into a library (--lib-create, whose wrapper keeps the name izs_UNIT_gates) and the
-# testbench build links the eleven. Verilator takes up to 4.9 GB on the largest unit, so the
-# units are verilated one after another, largest first, while the C++ of the last one compiles
-# beside it (make -j2). The flip-flops come from the platform's dff.v instead of its SEQ file,
+# testbench build links the eleven. The flip-flops come from the platform's dff.v instead of its SEQ file,
 # because the table primitives there wait on an edge of a timing notifier in each of the
 # 222,000 flip-flops, which more than doubled the C++ of a unit. The netlists hold no other
 # sequential cell, so a cell that dff.v lacks stops the build. The libraries are compiled at -O0,
-# because -O1 took twice as long for each megabyte of C++.
+# because -O1 took twice as long for each megabyte of C++, and the five smallest at -O1.
 PD_VL_DIR = $(PD_TOP_DIR)/vl
-PD_VL_ORDER ?= cand boxcar tree1 detrend tree2 ingest wdma sched scrunch rdma regs
+# Units are verilated one at a time in PD_VL_ORDER, and the C++ of one compiles beside the
+# Verilator run of the next (make -j2). A unit of PD_VL_AFTER_<unit> must be compiled before the
+# Verilator run of that unit starts, which keeps the two jobs together within 5 GB: Verilator took
+# 4.9 GB on izs_cand and 4.5 GB on izs_boxcar, and the C++ of izs_cand took 1.7 GB.
+PD_VL_ORDER ?= regs rdma scrunch sched wdma ingest cand detrend tree2 boxcar tree1
+PD_VL_AFTER_cand ?= regs rdma scrunch sched wdma ingest
+PD_VL_AFTER_boxcar ?= cand detrend tree2
 PD_VL_TIMER ?= /usr/bin/time
 # Plusargs that only print, such as +VERBOSE, which logs each job as it is released.
 PD_VL_RUN_ARGS ?=
+# Start of every variable: 2 draws it from SEED. 0 sets it to zero, which in the flip-flops of
+# dff.v (QN) starts each register of a netlist at 1, so it is no shared start with the RTL.
+PD_VL_RESET ?= 2
 PD_VL_CELL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(PD_PLATFORM)/verilog/stdcell/*RVT*.v)) \
   $(PD_PLATFORM)/verilog/stdcell/dff.v $(PD_PLATFORM)/verilog/stdcell/empty.v
 # The unit checkers bind to nets inside the units, as the invariant checker does, and are left
@@ -263,23 +270,46 @@ PD_VL_CELL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(PD_PLATFORM)
 PD_VL_TB_FILES = $(filter-out dv/checkers/%,$(PD_TOP_TB_FILES))
 PD_VL_OPTIONS = --timing -Wno-fatal --x-initial unique --x-assign unique --output-split 20000 \
   --output-split-cfuncs 2000
+# izs_cand is verilated without the split of functions, which is how it stayed within 4.9 GB.
+PD_VL_OPTIONS_cand = $(filter-out --output-split-cfuncs 2000,$(PD_VL_OPTIONS))
+pd_vl_options = $(or $(PD_VL_OPTIONS_$(1)),$(PD_VL_OPTIONS))
 
-# pd_vl_rules: $(1) unit, $(2) the unit verilated before it
+# pd_vl_rules: $(1) unit, $(2) the unit verilated before it. A library is made again only when
+# its netlist or a model is newer, so a later run of pd-top-test-vl reuses the others.
+PD_VL_OPT ?= -O0
+PD_VL_OPT_regs ?= -O1
+PD_VL_OPT_rdma ?= -O1
+PD_VL_OPT_scrunch ?= -O1
+PD_VL_OPT_wdma ?= -O1
+PD_VL_OPT_sched ?= -O1
+pd_vl_opt = $(or $(PD_VL_OPT_$(1)),$(PD_VL_OPT))
+
+# A unit of PD_VL_LARGE is verilated only once the machine has PD_VL_FREE_GB available, because
+# the out-of-memory handler stops other jobs, not this one.
+PD_VL_LARGE ?= cand boxcar tree1 detrend tree2
+PD_VL_FREE_GB ?= 8
+
 define pd_vl_rules
-$(PD_VL_DIR)/$(1)/verilated: | $(if $(2),$(PD_VL_DIR)/$(2)/verilated)
+$(PD_VL_DIR)/$(1)/verilated: $(PD_BUILD)/synth/top_test_$(1)/netlist.v $(wildcard rtl/macros/*.v) \
+  | $(if $(2),$(PD_VL_DIR)/$(2)/verilated) \
+  $(foreach unit,$(PD_VL_AFTER_$(1)),$(PD_VL_DIR)/$(unit)/libizs_$(unit)_gates.a)
 	@rm -rf $(PD_VL_DIR)/$(1) && mkdir -p $(PD_VL_DIR)/$(1)
+	$(if $(filter $(1),$(PD_VL_LARGE)),@while [ $$$$(free -g | awk '/^Mem/ {print $$$$7}') -lt $(PD_VL_FREE_GB) ]; do \
+	  echo "$(1) waits for $(PD_VL_FREE_GB) GB available"; sleep 60; done)
+	@sed -e 's/^module izs_$(1)(/module izs_$(1)_gates(/' $$< > $(PD_VL_DIR)/$(1)/gates.v
 	@$(PD_VL_TIMER) -f '%e s %M KB' -o $(PD_VL_DIR)/$(1)/verilator.time \
-	  verilator --cc $(PD_VL_OPTIONS) --lib-create izs_$(1)_gates --top-module izs_$(1)_gates \
-	  -Mdir $(PD_VL_DIR)/$(1) $(PD_TOP_DIR)/$(1)_gates.v $(PD_VL_CELL_MODELS) $(wildcard rtl/macros/*.v) \
+	  verilator --cc $(call pd_vl_options,$(1)) --lib-create izs_$(1)_gates --top-module izs_$(1)_gates \
+	  -Mdir $(PD_VL_DIR)/$(1) $(PD_VL_DIR)/$(1)/gates.v $(PD_VL_CELL_MODELS) $(wildcard rtl/macros/*.v) \
 	  > $(PD_VL_DIR)/$(1)/verilator.log 2>&1 || \
 	  { echo "FAIL Verilator $(1) ($(PD_VL_DIR)/$(1)/verilator.log)"; exit 1; }
 	@touch $$@ && echo "verilated $(1) in $$$$(cat $(PD_VL_DIR)/$(1)/verilator.time)"
 
 $(PD_VL_DIR)/$(1)/libizs_$(1)_gates.a: $(PD_VL_DIR)/$(1)/verilated
 	@$(PD_VL_TIMER) -f '%e s %M KB' -o $(PD_VL_DIR)/$(1)/make.time \
-	  $(MAKE) --no-print-directory -C $(PD_VL_DIR)/$(1) -f Vizs_$(1)_gates.mk OPT_FAST=-O0 OPT_SLOW=-O0 \
+	  $(MAKE) --no-print-directory -C $(PD_VL_DIR)/$(1) -f Vizs_$(1)_gates.mk \
+	  OPT_FAST=$(call pd_vl_opt,$(1)) OPT_SLOW=$(call pd_vl_opt,$(1)) \
 	  > $(PD_VL_DIR)/$(1)/make.log 2>&1 || { echo "FAIL C++ of $(1) ($(PD_VL_DIR)/$(1)/make.log)"; exit 1; }
-	@echo "compiled $(1) in $$$$(cat $(PD_VL_DIR)/$(1)/make.time)"
+	@echo "compiled $(1) at $(call pd_vl_opt,$(1)) in $$$$(cat $(PD_VL_DIR)/$(1)/make.time)"
 endef
 $(foreach unit,$(PD_VL_ORDER),$(eval $(call pd_vl_rules,$(unit),$(lastword $(pd_vl_before)))) \
   $(eval pd_vl_before += $(unit)))
@@ -287,7 +317,7 @@ $(foreach unit,$(PD_VL_ORDER),$(eval $(call pd_vl_rules,$(unit),$(lastword $(pd_
 pd-top-vl-libs: $(foreach unit,$(PD_VL_ORDER),$(PD_VL_DIR)/$(unit)/libizs_$(unit)_gates.a)
 
 pd-top-test-vl:
-	@rm -rf $(PD_TOP_DIR)/top_test_vl.result $(PD_VL_DIR) && mkdir -p $(PD_VL_DIR)
+	@rm -rf $(PD_TOP_DIR)/top_test_vl.result $(PD_VL_DIR)/top && mkdir -p $(PD_VL_DIR)
 	$(pd_top_shims)
 	@start=$$(date +%s); $(PD_MAKE) -j2 pd-top-vl-libs || \
 	  { echo "FAIL $(PD_TOP_TEST_NAME) libraries" > $(PD_TOP_DIR)/top_test_vl.result; \
@@ -305,10 +335,122 @@ pd-top-test-vl:
 	    cat $(PD_TOP_DIR)/top_test_vl.result; exit 1; }
 	@echo "built in $$(cat $(PD_VL_DIR)/top/build.time); netlist test $(PD_TOP_TEST_NAME) (log $(PD_TOP_DIR)/top_test_vl.log)"
 	@start=$$(date +%s); $(PD_VL_TIMER) -f '%e s %M KB' -o $(PD_VL_DIR)/run.time \
-	  $(PD_VL_DIR)/top/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED) \
+	  stdbuf -oL $(PD_VL_DIR)/top/sim +verilator+seed+$(SEED) +verilator+rand+reset+$(PD_VL_RESET) +SEED=$(SEED) \
 	  $(PD_TOP_TEST_PLUSARGS) $(PD_VL_RUN_ARGS) > $(PD_TOP_DIR)/top_test_vl.log 2>&1; \
 	  rc=$$?; seconds=$$(( $$(date +%s) - start )); \
 	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(PD_TOP_DIR)/top_test_vl.log; then \
 	    echo "PASS $(PD_TOP_TEST_NAME) $$seconds s" > $(PD_TOP_DIR)/top_test_vl.result; \
 	  else echo "FAIL $(PD_TOP_TEST_NAME) rc $$rc $$seconds s" > $(PD_TOP_DIR)/top_test_vl.result; fi; \
 	  cat $(PD_TOP_DIR)/top_test_vl.result; echo "run took $$(cat $(PD_VL_DIR)/run.time)"
+
+# The RTL of the same test in the simulator, with the size, files, plusargs and random start of
+# pd-top-test.
+pd-top-rtl:
+	@rm -f $(PD_TOP_DIR)/top_rtl.result && mkdir -p $(PD_TOP_DIR)
+	@echo "RTL test $(PD_TOP_TEST_NAME) (log $(PD_TOP_DIR)/top_rtl.log)"
+	@start=$$(date +%s); $(PD_VL_TIMER) -f '%e s %M KB' -o $(PD_TOP_DIR)/top_rtl.time \
+	  $(POPPY) sim -nospecify +incdir+rtl +incdir+dv/tb \
+	  +define+IZS_TB_MAX_BEAMS=$(PD_BEAMS_top_test) --top tb_top --seed $(SEED) +SEED=$(SEED) \
+	  $(call sim_random_state,$(TOP)) $(PD_TOP_TEST_PLUSARGS) $(PD_VL_RUN_ARGS) $(PD_RTL) \
+	  $(wildcard rtl/macros/*.v) $(PD_TOP_TB_FILES) > $(PD_TOP_DIR)/top_rtl.log 2>&1; \
+	  rc=$$?; seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(PD_TOP_DIR)/top_rtl.log; then \
+	    echo "PASS $(PD_TOP_TEST_NAME) RTL $$seconds s" > $(PD_TOP_DIR)/top_rtl.result; \
+	  else echo "FAIL $(PD_TOP_TEST_NAME) RTL rc $$rc $$seconds s" > $(PD_TOP_DIR)/top_rtl.result; fi; \
+	  cat $(PD_TOP_DIR)/top_rtl.result; echo "run took $$(cat $(PD_TOP_DIR)/top_rtl.time)"
+
+# The RTL of the same test, built and run exactly as pd-top-test-vl builds and runs the
+# netlists: the same options, size, testbench files, plusargs and random start. A fault of the
+# RTL at this size or under this start shows here without a netlist.
+PD_VL_RTL_DIR = $(PD_TOP_DIR)/vl_rtl
+
+pd-top-rtl-vl:
+	@rm -rf $(PD_TOP_DIR)/top_rtl_vl.result && mkdir -p $(PD_VL_RTL_DIR)
+	@echo "Verilator build of tb_top on the RTL (log $(PD_VL_RTL_DIR)/build.log)"
+	@$(PD_VL_TIMER) -f '%e s %M KB' -o $(PD_VL_RTL_DIR)/build.time \
+	  verilator --binary --assert $(PD_VL_OPTIONS) --build-jobs 2 -MAKEFLAGS OPT_FAST=-O1 \
+	  +incdir+rtl +incdir+dv/tb +define+IZS_TB_MAX_BEAMS=$(PD_BEAMS_top_test) --top-module tb_top \
+	  -Mdir $(PD_VL_RTL_DIR) -o sim $(PD_RTL) $(wildcard rtl/macros/*.v) $(PD_VL_TB_FILES) \
+	  > $(PD_VL_RTL_DIR)/build.log 2>&1 || \
+	  { echo "FAIL $(PD_TOP_TEST_NAME) RTL build" > $(PD_TOP_DIR)/top_rtl_vl.result; \
+	    cat $(PD_TOP_DIR)/top_rtl_vl.result; exit 1; }
+	@echo "built in $$(cat $(PD_VL_RTL_DIR)/build.time); RTL test $(PD_TOP_TEST_NAME) (log $(PD_TOP_DIR)/top_rtl_vl.log)"
+	@start=$$(date +%s); $(PD_VL_TIMER) -f '%e s %M KB' -o $(PD_VL_RTL_DIR)/run.time \
+	  stdbuf -oL $(PD_VL_RTL_DIR)/sim +verilator+seed+$(SEED) +verilator+rand+reset+$(PD_VL_RESET) +SEED=$(SEED) \
+	  $(PD_TOP_TEST_PLUSARGS) $(PD_VL_RUN_ARGS) > $(PD_TOP_DIR)/top_rtl_vl.log 2>&1; \
+	  rc=$$?; seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(PD_TOP_DIR)/top_rtl_vl.log; then \
+	    echo "PASS $(PD_TOP_TEST_NAME) RTL $$seconds s" > $(PD_TOP_DIR)/top_rtl_vl.result; \
+	  else echo "FAIL $(PD_TOP_TEST_NAME) RTL rc $$rc $$seconds s" > $(PD_TOP_DIR)/top_rtl_vl.result; fi; \
+	  cat $(PD_TOP_DIR)/top_rtl_vl.result; echo "run took $$(cat $(PD_VL_RTL_DIR)/run.time)"
+
+# LOCKSTEP
+# One unit's netlist runs beside its RTL under the RTL top in the top-level test. Both take the
+# same inputs, the RTL drives the rest of the design, and every output of the two is compared on
+# each falling clock edge after the first reset (pnr_gate_tb.py lockstep). PD_LOCKSTEP_START
+# zero starts every register of both at 0, so any mismatch is real. The flip-flops of the netlist
+# hold the complement of the register in their table (QN), so their tables start at 1.
+# random draws the start from SEED for each copy on its own.
+# PD_LOCKSTEP_PAYLOAD_<unit> names one-bit outputs that ride under a strobe.
+PD_LOCKSTEP_START ?= zero
+PD_LOCKSTEP_DIR = $(PD_TOP_DIR)/lockstep
+PD_LOCKSTEP_PAYLOAD_ingest = ing_last
+PD_LOCKSTEP_PAYLOAD_scrunch = scr_last
+PD_LOCKSTEP_PAYLOAD_tree1 = t1_half t1_last
+PD_LOCKSTEP_PAYLOAD_wdma = wb_kind wb_start_valid wb_start_cfg wb_any_live wb_wr_err fence_err m_axi_wlast
+PD_LOCKSTEP_PAYLOAD_sched = tc_last_tile tc_cold jd_any_live
+PD_LOCKSTEP_PAYLOAD_rdma = rf_last_tile f_half td_last_tile td_rd_err cr_err cr_cold
+PD_LOCKSTEP_PAYLOAD_tree2 = l2_first l2_last l2_rd_err l2_last_tile
+PD_LOCKSTEP_PAYLOAD_detrend = dt_jd_any_live dt_first dt_last dt_last_tile dt_job_first dt_rd_err dt_cold dt_cw_drop
+PD_LOCKSTEP_PAYLOAD_boxcar = cw_last bx_jd_any_live bx_first bx_last bx_last_tile bx_job_first bx_rd_err bx_cold
+PD_LOCKSTEP_PAYLOAD_cand = m_axis_cand_tlast
+pd_lockstep_start = $(if $(filter zero,$(PD_LOCKSTEP_START)),--x-initial 0 -initreg 1,$(call sim_random_state,$(TOP)))
+
+pd-lockstep-%:
+	@rm -rf $(PD_LOCKSTEP_DIR)/$*_$(PD_LOCKSTEP_START) && mkdir -p $(PD_LOCKSTEP_DIR)/$*_$(PD_LOCKSTEP_START)
+	@dir=$(PD_LOCKSTEP_DIR)/$*_$(PD_LOCKSTEP_START); netlist=$(PD_BUILD)/synth/top_test_$*/netlist.v; \
+	  test -f $$netlist || { echo "FAIL lockstep $* (no netlist $$netlist)"; exit 1; }; \
+	  sed -e 's/^module izs_$*(/module izs_$*_gates(/' $$netlist > $$dir/gates.v && \
+	  sed -e 's/^module izs_$*\b/module izs_$*_rtl/' rtl/izs_$*.v > $$dir/rtl.v && \
+	  python3 tools/pnr_gate_tb.py lockstep $$netlist izs_$* MAX_BEAMS=$(PD_BEAMS_top_test) \
+	    $(PD_LOCKSTEP_PAYLOAD_$*) > $$dir/lockstep.sv || exit 1; \
+	  echo "lockstep $* from a $(PD_LOCKSTEP_START) start, $(PD_TOP_TEST_NAME) (log $$dir/lockstep.log)"; \
+	  start=$$(date +%s); $(PD_VL_TIMER) -f '%e s %M KB' -o $$dir/run.time \
+	  $(POPPY) sim -nospecify +incdir+rtl +incdir+dv/tb \
+	    +define+IZS_TB_MAX_BEAMS=$(PD_BEAMS_top_test) --top tb_top --seed $(SEED) +SEED=$(SEED) \
+	    $(pd_lockstep_start) $(PD_TOP_TEST_PLUSARGS) $(filter-out rtl/izs_$*.v,$(PD_RTL)) $$dir/rtl.v \
+	    $$dir/lockstep.sv $$dir/gates.v $(PD_CELL_MODELS) $(wildcard rtl/macros/*.v) $(PD_TOP_TB_FILES) \
+	    > $$dir/lockstep.log 2>&1; rc=$$?; seconds=$$(( $$(date +%s) - start )); \
+	  grep -E '^LOCKSTEP' $$dir/lockstep.log | head -n 30; \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$dir/lockstep.log && grep -q '^LOCKSTEP PASSED' $$dir/lockstep.log; then \
+	    echo "PASS lockstep $* $(PD_LOCKSTEP_START) $$seconds s" > $$dir/result; \
+	  else echo "FAIL lockstep $* $(PD_LOCKSTEP_START) rc $$rc $$seconds s" > $$dir/result; fi; \
+	  cat $$dir/result; echo "run took $$(cat $$dir/run.time)"
+
+# The same lockstep under Verilator, with the unit's netlist library of pd-top-vl-libs. Its
+# flip-flops start from values drawn from SEED, so only a random start is offered.
+pd-vl-lockstep-%:
+	@$(PD_MAKE) $(PD_VL_DIR)/$*/libizs_$*_gates.a
+	@rm -rf $(PD_LOCKSTEP_DIR)/$*_vl && mkdir -p $(PD_LOCKSTEP_DIR)/$*_vl
+	@dir=$(PD_LOCKSTEP_DIR)/$*_vl; \
+	  sed -e 's/^module izs_$*\b/module izs_$*_rtl/' rtl/izs_$*.v > $$dir/rtl.v && \
+	  python3 tools/pnr_gate_tb.py lockstep $(PD_BUILD)/synth/top_test_$*/netlist.v izs_$* \
+	    MAX_BEAMS=$(PD_BEAMS_top_test) $(PD_LOCKSTEP_PAYLOAD_$*) > $$dir/lockstep.sv || exit 1; \
+	  echo "Verilator build of the $* lockstep (log $$dir/build.log)"; \
+	  $(PD_VL_TIMER) -f '%e s %M KB' -o $$dir/build.time \
+	  verilator --binary --assert $(PD_VL_OPTIONS) --build-jobs 2 -MAKEFLAGS OPT_FAST=-O1 \
+	    +incdir+rtl +incdir+dv/tb +define+IZS_TB_MAX_BEAMS=$(PD_BEAMS_top_test) --top-module tb_top \
+	    -Mdir $$dir/obj -o sim $(filter-out rtl/izs_$*.v,$(PD_RTL)) $(wildcard rtl/macros/*.v) $$dir/rtl.v \
+	    $$dir/lockstep.sv $(PD_VL_DIR)/$*/izs_$*_gates.sv $(abspath $(PD_VL_DIR)/$*/libizs_$*_gates.a) \
+	    $(PD_VL_TB_FILES) > $$dir/build.log 2>&1 || { echo "FAIL lockstep $* vl build" > $$dir/result; \
+	    cat $$dir/result; exit 1; }; \
+	  echo "built in $$(cat $$dir/build.time); lockstep $* (log $$dir/lockstep.log)"; \
+	  start=$$(date +%s); $(PD_VL_TIMER) -f '%e s %M KB' -o $$dir/run.time \
+	  stdbuf -oL $$dir/obj/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 +SEED=$(SEED) \
+	    $(PD_TOP_TEST_PLUSARGS) $(PD_VL_RUN_ARGS) > $$dir/lockstep.log 2>&1; \
+	  rc=$$?; seconds=$$(( $$(date +%s) - start )); \
+	  grep -E '^LOCKSTEP' $$dir/lockstep.log | head -n 30; \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$dir/lockstep.log && grep -q '^LOCKSTEP PASSED' $$dir/lockstep.log; then \
+	    echo "PASS lockstep $* vl $$seconds s" > $$dir/result; \
+	  else echo "FAIL lockstep $* vl rc $$rc $$seconds s" > $$dir/result; fi; \
+	  cat $$dir/result; echo "run took $$(cat $$dir/run.time)"

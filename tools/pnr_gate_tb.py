@@ -113,11 +113,114 @@ def shim(netlist, top, params):
     print("\n".join(lines))
 
 
+def strobe_of(name, width, outputs, payload_names):
+    # A bus rides beside the longest-prefix strobe ending in "valid" (ing_valid for ing_frame).
+    # A one-bit output is a control unless it is named as payload.
+    if name.endswith("valid") or (width == 1 and name not in payload_names):
+        return None
+    for cut in range(len(name) - 1, 0, -1):
+        if f"{name[:cut]}valid" in outputs:
+            return f"{name[:cut]}valid"
+    return None
+
+
+def lockstep(netlist, top, arguments):
+    params = [argument for argument in arguments if "=" in argument]
+    payload_names = {argument for argument in arguments if "=" not in argument}
+    port_list = ports(netlist, top)
+    names = [name for _, _, name in port_list]
+    if "clk" not in names or "rst_n" not in names:
+        sys.exit(f"{top} needs the ports clk and rst_n")
+    values = [param.split("=", 1) for param in params]
+    outputs = {name for direction, _, name in port_list if direction == "output"}
+
+    if values:
+        lines = [f"module {top} #("]
+        lines += [f"    parameter {name} = {value}," for name, value in values[:-1]]
+        lines += [f"    parameter {values[-1][0]} = {values[-1][1]}", ") ("]
+    else:
+        lines = [f"module {top} ("]
+    declarations = []
+    for direction, width, name in port_list:
+        vector = f"[{width - 1}:0] " if width > 1 else ""
+        declarations.append(f"    {direction} wire {vector}{name}")
+    lines.append(",\n".join(declarations))
+    lines += [");", ""]
+
+    for name, value in values:
+        lines += ["  initial begin", f"    if ({name} != {value}) begin",
+                  f"      $fatal(1, \"netlist of {top} is built for {name} = {value}\");", "    end",
+                  "  end", ""]
+
+    # The RTL drives the design, and the netlist runs beside it on the same inputs.
+    for direction, width, name in port_list:
+        if direction == "output":
+            vector = f"[{width - 1}:0] " if width > 1 else ""
+            lines.append(f"  wire {vector}gates_{name};")
+    lines.append("")
+    if values:
+        lines.append(f"  {top}_rtl #(")
+        lines.append(",\n".join(f"      .{name}({name})" for name, _ in values))
+        lines.append("  ) rtl (")
+    else:
+        lines.append(f"  {top}_rtl rtl (")
+    lines.append(",\n".join(f"      .{name}({name})" for name in names))
+    lines += ["  );", "", f"  {top}_gates gates ("]
+    lines.append(",\n".join(f"      .{name}(gates_{name})" if name in outputs else f"      .{name}({name})"
+                            for name in names))
+    lines += ["  );", ""]
+
+    # Outputs without a strobe are compared every cycle, payload only while its strobe is high.
+    # Payload that differs while its strobe is low is counted apart and does not fail.
+    lines += ["  localparam SHOWN = 20;", "", "  integer cycle = 0;", "  integer checked = 0;", "  integer control_mismatches = 0;",
+              "  integer payload_mismatches = 0;", "  integer idle_mismatches = 0;",
+              "  integer rtl_unknown = 0;", "  reg reset_seen = 1'b0;", "",
+              "  always @(posedge clk) begin", "    cycle <= cycle + 1;",
+              "    if (rst_n === 1'b0) reset_seen <= 1'b1;", "  end", ""]
+    lines += ["  always @(negedge clk) begin", "    if (reset_seen && rst_n === 1'b1) begin",
+              "      checked = checked + 1;"]
+    for direction, width, name in port_list:
+        if direction != "output":
+            continue
+        strobe = strobe_of(name, width, outputs, payload_names)
+        lines.append(f"      if ({name} !== gates_{name}) begin")
+        lines.append(f"        if ($isunknown({name})) rtl_unknown = rtl_unknown + 1;")
+        if strobe:
+            lines += [f"        else if ({strobe} !== 1'b1) begin",
+                      "          idle_mismatches = idle_mismatches + 1;",
+                      "          if (idle_mismatches <= SHOWN)",
+                      f"            $display(\"LOCKSTEP idle payload %m.{name} cycle %0d: rtl %h netlist %h ({strobe} low)\",",
+                      f"                     cycle, {name}, gates_{name});",
+                      "        end else begin",
+                      "          payload_mismatches = payload_mismatches + 1;",
+                      "          if (payload_mismatches <= SHOWN)",
+                      f"            $display(\"LOCKSTEP payload %m.{name} cycle %0d: rtl %h netlist %h\",",
+                      f"                     cycle, {name}, gates_{name});",
+                      "        end"]
+        else:
+            lines += ["        else begin",
+                      "          control_mismatches = control_mismatches + 1;",
+                      "          if (control_mismatches <= SHOWN)",
+                      f"            $display(\"LOCKSTEP control %m.{name} cycle %0d: rtl %h netlist %h\",",
+                      f"                     cycle, {name}, gates_{name});",
+                      "        end"]
+        lines.append("      end")
+    lines += ["    end", "  end", ""]
+    lines += ["  final begin",
+              "    $display(\"LOCKSTEP %m: %0d cycles compared, %0d control, %0d payload, %0d idle payload mismatches, %0d with the RTL unknown\",",
+              "             checked, control_mismatches, payload_mismatches, idle_mismatches, rtl_unknown);",
+              "    if (checked > 0 && control_mismatches == 0 && payload_mismatches == 0)",
+              "      $display(\"LOCKSTEP PASSED\");", "    else $display(\"LOCKSTEP FAILED\");", "  end", ""]
+    print("\n".join(lines + ["endmodule"]))
+
+
 if __name__ == "__main__":
     if len(sys.argv) >= 4 and sys.argv[1] == "reset":
         reset_bench(sys.argv[2], sys.argv[3], set(sys.argv[4:]))
     elif len(sys.argv) >= 4 and sys.argv[1] == "shim":
         shim(sys.argv[2], sys.argv[3], sys.argv[4:])
+    elif len(sys.argv) >= 4 and sys.argv[1] == "lockstep":
+        lockstep(sys.argv[2], sys.argv[3], sys.argv[4:])
     else:
         sys.exit("usage: pnr_gate_tb.py reset NETLIST TOP [NAME..] | "
-                 "shim NETLIST TOP [NAME=VALUE..]")
+                 "shim NETLIST TOP [NAME=VALUE..] | lockstep NETLIST TOP [NAME=VALUE..] [NAME..]")
