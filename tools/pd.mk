@@ -254,9 +254,9 @@ PD_VL_DIR = $(PD_TOP_DIR)/vl
 # Verilator run of the next (make -j2). A unit of PD_VL_AFTER_<unit> must be compiled before the
 # Verilator run of that unit starts, which keeps the two jobs together within 5 GB: Verilator took
 # 4.9 GB on izs_cand and 4.5 GB on izs_boxcar, and the C++ of izs_cand took 1.7 GB.
-PD_VL_ORDER ?= regs rdma scrunch sched wdma ingest cand detrend tree2 boxcar tree1
-PD_VL_AFTER_cand ?= regs rdma scrunch sched wdma ingest
-PD_VL_AFTER_boxcar ?= cand detrend tree2
+PD_VL_ORDER ?= regs rdma scrunch sched wdma cand tree2 ingest detrend boxcar tree1
+PD_VL_AFTER_cand ?= regs rdma scrunch sched wdma
+PD_VL_AFTER_boxcar ?= cand detrend
 PD_VL_TIMER ?= /usr/bin/time
 # Plusargs that only print, such as +VERBOSE, which logs each job as it is released.
 PD_VL_RUN_ARGS ?=
@@ -316,12 +316,17 @@ $(foreach unit,$(PD_VL_ORDER),$(eval $(call pd_vl_rules,$(unit),$(lastword $(pd_
 
 pd-top-vl-libs: $(foreach unit,$(PD_VL_ORDER),$(PD_VL_DIR)/$(unit)/libizs_$(unit)_gates.a)
 
-pd-top-test-vl:
-	@rm -rf $(PD_TOP_DIR)/top_test_vl.result $(PD_VL_DIR)/top && mkdir -p $(PD_VL_DIR)
+# pd-top-vl-build makes the libraries and the testbench. pd-top-vl-run runs the build as it
+# stands, so several tests or seeds can run on one build, each with its own log and result
+# (PD_VL_RESULT).
+PD_VL_RESULT = $(PD_TOP_DIR)/$(PD_TOP_TEST_NAME)_vl
+
+.PHONY: pd-top-vl-build pd-top-vl-run pd-top-test-vl-short pd-top-rtl pd-top-rtl-vl
+
+pd-top-vl-build:
+	@rm -rf $(PD_VL_DIR)/top && mkdir -p $(PD_VL_DIR)
 	$(pd_top_shims)
-	@start=$$(date +%s); $(PD_MAKE) -j2 pd-top-vl-libs || \
-	  { echo "FAIL $(PD_TOP_TEST_NAME) libraries" > $(PD_TOP_DIR)/top_test_vl.result; \
-	    cat $(PD_TOP_DIR)/top_test_vl.result; exit 1; }; \
+	@start=$$(date +%s); $(PD_MAKE) -j2 pd-top-vl-libs || { echo "FAIL libraries"; exit 1; }; \
 	  echo "libraries built in $$(( $$(date +%s) - start )) s"
 	@echo "Verilator build of tb_top (log $(PD_VL_DIR)/top/build.log)"
 	@mkdir -p $(PD_VL_DIR)/top && $(PD_VL_TIMER) -f '%e s %M KB' -o $(PD_VL_DIR)/top/build.time \
@@ -330,18 +335,33 @@ pd-top-test-vl:
 	  -Mdir $(PD_VL_DIR)/top -o sim rtl/$(TOP).v \
 	  $(foreach unit,$(PD_TOP_UNITS),$(PD_TOP_DIR)/$(unit)_shim.v $(PD_VL_DIR)/$(unit)/izs_$(unit)_gates.sv \
 	    $(abspath $(PD_VL_DIR)/$(unit)/libizs_$(unit)_gates.a)) \
-	  $(PD_VL_TB_FILES) > $(PD_VL_DIR)/top/build.log 2>&1 || \
-	  { echo "FAIL $(PD_TOP_TEST_NAME) build" > $(PD_TOP_DIR)/top_test_vl.result; \
-	    cat $(PD_TOP_DIR)/top_test_vl.result; exit 1; }
-	@echo "built in $$(cat $(PD_VL_DIR)/top/build.time); netlist test $(PD_TOP_TEST_NAME) (log $(PD_TOP_DIR)/top_test_vl.log)"
-	@start=$$(date +%s); $(PD_VL_TIMER) -f '%e s %M KB' -o $(PD_VL_DIR)/run.time \
+	  $(PD_VL_TB_FILES) > $(PD_VL_DIR)/top/build.log 2>&1 || { echo "FAIL build of tb_top"; exit 1; }
+	@echo "built in $$(cat $(PD_VL_DIR)/top/build.time)"
+
+pd-top-vl-run:
+	@rm -f $(PD_VL_RESULT).result
+	@test -x $(PD_VL_DIR)/top/sim || { echo "FAIL $(PD_TOP_TEST_NAME) (no build)" > $(PD_VL_RESULT).result; \
+	  cat $(PD_VL_RESULT).result; exit 1; }
+	@echo "netlist test $(PD_TOP_TEST_NAME) (log $(PD_VL_RESULT).log)"
+	@start=$$(date +%s); $(PD_VL_TIMER) -f '%e s %M KB' -o $(PD_VL_RESULT).time \
 	  stdbuf -oL $(PD_VL_DIR)/top/sim +verilator+seed+$(SEED) +verilator+rand+reset+$(PD_VL_RESET) +SEED=$(SEED) \
-	  $(PD_TOP_TEST_PLUSARGS) $(PD_VL_RUN_ARGS) > $(PD_TOP_DIR)/top_test_vl.log 2>&1; \
+	  $(PD_TOP_TEST_PLUSARGS) $(PD_VL_RUN_ARGS) > $(PD_VL_RESULT).log 2>&1; \
 	  rc=$$?; seconds=$$(( $$(date +%s) - start )); \
-	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(PD_TOP_DIR)/top_test_vl.log; then \
-	    echo "PASS $(PD_TOP_TEST_NAME) $$seconds s" > $(PD_TOP_DIR)/top_test_vl.result; \
-	  else echo "FAIL $(PD_TOP_TEST_NAME) rc $$rc $$seconds s" > $(PD_TOP_DIR)/top_test_vl.result; fi; \
-	  cat $(PD_TOP_DIR)/top_test_vl.result; echo "run took $$(cat $(PD_VL_DIR)/run.time)"
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(PD_VL_RESULT).log; then \
+	    echo "PASS $(PD_TOP_TEST_NAME) $$seconds s" > $(PD_VL_RESULT).result; \
+	  else echo "FAIL $(PD_TOP_TEST_NAME) rc $$rc $$seconds s" > $(PD_VL_RESULT).result; fi; \
+	  cat $(PD_VL_RESULT).result; echo "run took $$(cat $(PD_VL_RESULT).time)"
+
+pd-top-test-vl:
+	@rm -f $(PD_VL_RESULT).result
+	@$(PD_MAKE) pd-top-vl-build || { echo "FAIL $(PD_TOP_TEST_NAME) build" > $(PD_VL_RESULT).result; \
+	  cat $(PD_VL_RESULT).result; exit 1; }
+	@$(PD_MAKE) pd-top-vl-run
+
+# The shorter form of the test for the netlists: top_pass0 stopped after 300 frames, whose stop
+# closes block 0 as a job that runs through every unit to its candidates.
+pd-top-test-vl-short:
+	@$(PD_MAKE) pd-top-test-vl PD_TOP_TEST_NAME=top_pass0_300 PD_TOP_TEST_PLUSARGS="$(PD_TOP_TEST_PLUSARGS) +FRAMES=300"
 
 # The RTL of the same test in the simulator, with the size, files, plusargs and random start of
 # pd-top-test.
