@@ -253,10 +253,11 @@ PD_VL_DIR = $(PD_TOP_DIR)/vl
 # Units are verilated one at a time in PD_VL_ORDER, and the C++ of one compiles beside the
 # Verilator run of the next (make -j2). A unit of PD_VL_AFTER_<unit> must be compiled before the
 # Verilator run of that unit starts, which keeps the two jobs together within 5 GB: Verilator took
-# 4.9 GB on izs_cand and 4.5 GB on izs_boxcar, and the C++ of izs_cand took 1.7 GB.
-PD_VL_ORDER ?= regs rdma scrunch sched wdma cand tree2 ingest detrend boxcar tree1
+# 4.9 GB on izs_cand, 4.5 GB on izs_boxcar and 3.7 GB on izs_tree1, and the C++ of izs_cand,
+# izs_boxcar and izs_detrend took 1.7, 1.3 and 1.0 GB.
+PD_VL_ORDER ?= regs rdma scrunch sched wdma cand tree2 ingest boxcar tree1 detrend
 PD_VL_AFTER_cand ?= regs rdma scrunch sched wdma
-PD_VL_AFTER_boxcar ?= cand detrend
+PD_VL_AFTER_boxcar ?= cand
 PD_VL_TIMER ?= /usr/bin/time
 # Plusargs that only print, such as +VERBOSE, which logs each job as it is released.
 PD_VL_RUN_ARGS ?=
