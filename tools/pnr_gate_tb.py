@@ -174,7 +174,8 @@ def lockstep(netlist, top, arguments):
     # Payload that differs while its strobe is low is counted apart and does not fail.
     lines += ["  localparam SHOWN = 20;", "", "  integer cycle = 0;", "  integer checked = 0;", "  integer control_mismatches = 0;",
               "  integer payload_mismatches = 0;", "  integer idle_mismatches = 0;",
-              "  integer rtl_unknown = 0;", "  reg reset_seen = 1'b0;", "",
+              "  integer rtl_unknown = 0;", "  integer last_control = -1;", "  integer last_payload = -1;",
+              "  reg reset_seen = 1'b0;", "",
               "  always @(posedge clk) begin", "    cycle <= cycle + 1;",
               "    if (rst_n === 1'b0) reset_seen <= 1'b1;", "  end", ""]
     lines += ["  always @(negedge clk) begin", "    if (reset_seen && rst_n === 1'b1) begin",
@@ -193,6 +194,7 @@ def lockstep(netlist, top, arguments):
                       f"                     cycle, {name}, gates_{name});",
                       "        end else begin",
                       "          payload_mismatches = payload_mismatches + 1;",
+                      "          last_payload = cycle;",
                       "          if (payload_mismatches <= SHOWN)",
                       f"            $display(\"LOCKSTEP payload %m.{name} cycle %0d: rtl %h netlist %h\",",
                       f"                     cycle, {name}, gates_{name});",
@@ -200,6 +202,7 @@ def lockstep(netlist, top, arguments):
         else:
             lines += ["        else begin",
                       "          control_mismatches = control_mismatches + 1;",
+                      "          last_control = cycle;",
                       "          if (control_mismatches <= SHOWN)",
                       f"            $display(\"LOCKSTEP control %m.{name} cycle %0d: rtl %h netlist %h\",",
                       f"                     cycle, {name}, gates_{name});",
@@ -209,6 +212,8 @@ def lockstep(netlist, top, arguments):
     lines += ["  final begin",
               "    $display(\"LOCKSTEP %m: %0d cycles compared, %0d control, %0d payload, %0d idle payload mismatches, %0d with the RTL unknown\",",
               "             checked, control_mismatches, payload_mismatches, idle_mismatches, rtl_unknown);",
+              "    $display(\"LOCKSTEP %m: last control mismatch at cycle %0d, last payload mismatch at cycle %0d\",",
+              "             last_control, last_payload);",
               "    if (checked > 0 && control_mismatches == 0 && payload_mismatches == 0)",
               "      $display(\"LOCKSTEP PASSED\");", "    else $display(\"LOCKSTEP FAILED\");", "  end", ""]
     print("\n".join(lines + ["endmodule"]))
