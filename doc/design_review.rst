@@ -10,12 +10,14 @@ architecture carries every fix, and *Izmir-SPS architecture notes* and
 revised architecture added rows R15 to R20. A third, of four changes made after
 the design was built (the STOP drain on unit emptiness, the hard-shed kill in the
 fetcher, buffer identity by block bits and the run of dropped slots in ingest),
-added rows R21 to R28.
+added rows R21 to R28. Row R29 comes from a test of the live-row count by
+trial, written from the requirements, and its fix is not yet made.
 
-Every covering test named below is in the test list, and the last whole CI
-run passed all of them. ``make perf`` and ``make accuracy`` were not repeated
-on the present RTL, which has the fixes of rows R24 to R28 among other changes
-since, so the figures quoted from them are those of the README's results.
+Every covering test named below is in the test list. The last whole CI run
+passed all of them but ``top_rows_mask`` and ``top_rows_remap`` of R29, which
+fail and are known issues. ``make perf`` and ``make accuracy`` ran on the
+present RTL, and the figures quoted from them are those of the README's
+results.
 
 .. list-table::
    :header-rows: 1
@@ -316,3 +318,15 @@ since, so the figures quoted from them are those of the README's results.
        frames 13,312 and 14,336, and a ``PASS_EN`` change at 12,288 and
        13,312, where the held blocks end within about one native block),
        ``scrunch_pass_enable``, ``top_reopen``
+   * - R29
+     - Two beams in pass 1, and beam 1's mask changes at frame 3,072. Pass
+       sample 1,535 of beam 1 (native samples 3,071 and 3,072) ends its
+       pass-1 block 1 and straddles the change, so the job takes the new
+       mask's live-row count (572), while every sample it searches holds the
+       old mask, whose trials have 740 live rows. The job is not CFG_EDGE.
+     - moderate
+     - None yet. Taking the count from the first native sample of the
+       block's last data sample gives the old count, and reaches scrunch,
+       tree1 and the writer, so it waits for their next layout.
+     - ``top_rows_mask``, ``top_rows_remap`` (both fail, known issues),
+       ``top_rows_dead``

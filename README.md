@@ -170,7 +170,7 @@ departs from the requirements (below).
   (beam 1, pass 2, 629 against 740 on all 14 candidates of block 0) fail on this, with the
   change at frame 3,072. The scoreboard compares every candidate with the per-trial count. Of
   the 2,127 candidates of the top-level tests in `make test QUICK=0` (seed 1), 49 of them in
-  CFG_EDGE jobs, only these 34 differ. Taking the count from the first native sample of the
+  CFG_EDGE jobs, only these 34 differ (design review R29). Taking the count from the first native sample of the
   last data sample removes the difference, but that change reaches `izs_scrunch`, `izs_tree1`
   and `izs_wdma`, and was not made while their layouts and netlist runs were under way.
 - The cap of 32 candidates applies per job, that is per beam and per block of each pass. A
