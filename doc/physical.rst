@@ -139,13 +139,32 @@ izs_rdma    0.3 min        0.3 GB           8 MB    1.1 min, 0.3 GB
 izs_regs    0.2 min        0.2 GB           6 MB    0.9 min, 0.3 GB
 =========== ============== ================ ======= ======================
 
-The libraries were done 64 minutes after the first Verilator call. The testbench then took 5 s
-in Verilator and 49 s to compile, at 0.5 GB. The run of ``top_pass0`` with ``SEED`` 1 held
-0.8 GB and went at 2.1 to 2.6 ms a cycle on the loaded machine. It was stopped after 34
-minutes at cycle 922,485, with no error logged, past the 1,100 frames of the test but before the
-testbench had seen the first job released. The first block of 1,024 frames ends near cycle
-678,000, and whether the netlist had stopped or was still working is not known. So ``make
-pd-top-test-vl`` has not passed yet, and the run of the simulator has not either.
+We built the libraries again on commit ``61143dd`` with ``make pd-top-vl-libs``. A library is
+now made again only when its netlist or a macro model is newer, and the order of the units
+keeps one Verilator run and one compile within 5 GB together. On the shared machine, at a load
+of 18 to 30, the eleven libraries took about 105 minutes (``izs_cand`` 1,050 s and 4.9 GB in
+Verilator, ``izs_tree1`` 1,462 s and 3.7 GB, and 1,811 s to compile ``izs_tree1`` at ``-O0``),
+and ``make pd-top-vl-build`` linked the testbench to them in 72 s at 0.5 GB.
+
+The earlier run, which had released no job by cycle 922,485, does not show that the netlists
+had stopped. Its output went to a file without line buffering, and a run that is stopped loses
+what the buffer holds. The RTL run started the same way kept its log empty for minutes after
+its first line. The runs now write line by line.
+
+``make pd-top-test-vl-short`` runs ``top_pass0`` stopped after 300 frames. The stop closes
+block 0 as a job that runs through all eleven units to its 32 candidates, which are checked
+against the reference model. On the RTL it takes 412,679 cycles (``make pd-top-rtl``), where
+``top_pass0`` takes 1,095,123.
+
+The netlist test has not passed. We started ``make pd-top-vl-run`` on these libraries for the
+shorter form and for the whole ``top_pass0`` (``SEED`` 1), side by side at 0.8 GB each. The
+first ten minutes ran on a quiet machine, and then a CI run took the other cores. After
+1,780 s neither run had reached the end of its input (cycle 201,578 of the RTL run of the
+shorter form). The simulator's clock, read inside the processes, stood at about 70,000
+cycles and advanced some 900 cycles in 30 s, so the runs went at 20 to 35 ms a cycle, ten times
+slower than the 2.1 to 2.6 ms of the earlier run, whose libraries were partly compiled at
+``-O1``. At that rate the shorter form needs hours, so both runs were stopped. The cause of the
+slower rate was not looked into.
 
 Results
 -------
@@ -435,12 +454,20 @@ after 1,453 s at 8.3 GB and after 694 s at 8.5 GB (each with some 19 minutes or 
 The first run of the netlists of ``15ddeb8`` failed at once, because the unit checkers, now in
 the testbench's file list, bind to nets inside the units, and the target now leaves them out.
 The RTL form of ``top_pass0`` takes 94 s on this machine. The run under Verilator is described
-in the section above. The RTL form, run in the simulator with the same seed, size and
-``+VERBOSE``, released its first job near cycle 680,800 and its second near cycle 733,700,
-where the netlist run under Verilator had released none by cycle 922,485. The netlist run
-therefore departs from the RTL before the first job, either in the netlist of a unit (two of
-them, ``izs_tree1`` and ``izs_ingest``, have no equivalence proof) or in the simulation of the
-netlists under Verilator's two-state models. This has not been diagnosed.
+in the section above. The RTL under Verilator, built and run exactly as the netlists are (``make pd-top-rtl-vl``, 8
+beams, random start, ``SEED`` 1), passed and released its jobs at cycles 680,813 and 733,676,
+as in the simulator. ``make pd-lockstep-UNIT`` runs the netlist of one unit beside its RTL in
+the simulator through the whole of ``top_pass0``, with the RTL's outputs driving the rest of the
+design, and compares every output of the two on each cycle. Both copies start from the same
+state. The netlist flip-flops hold the complement of the register, so a start with every
+register at 0 needs every flip-flop at 1. The netlists of all eleven units showed no control or
+payload mismatch on 1,099,119 cycles each (101 to 1,180 s, at most 3.3 GB). ``izs_rdma`` and
+``izs_wdma`` differ only in the burst length of their address queues while the address valid is
+low, because synthesis merged storage bits of the queues that are never reset, so an unwritten
+entry reads other bits. No fault of the RTL or of the models was found. The lockstep from a
+random start was run under Verilator for ``izs_regs`` only, where the two copies differ in the
+contents of the tables until the testbench writes them (8,330 read-data mismatches up to cycle
+4,270, none after), and the lockstep's rule counts those as control mismatches.
 
 Earlier settings of ``izs_tree2`` and ``izs_wdma`` were dropped on what the router showed:
 
@@ -480,10 +507,11 @@ them.
 - ``izs_tree2`` misses one slew limit at WC by 11.8 ps (``make pnr PD_BLOCKS=tree2`` on commit
   ``132f68b``, best of three settings). It met every check on commit ``66b450f``, before the
   sub-bank select of its buffers.
-- The top-level test ``top_pass0`` has not run to its end on the netlists of the units. Four
-  runs in the simulator were stopped by the out-of-memory handler at 4.3 to 8.5 GB, the longest
-  after 30 minutes, and one run under Verilator was stopped after 34 minutes at cycle 922,485,
-  before the testbench had seen a job released.
+- No top-level test has passed on the netlists of the units. The lockstep runs of all eleven
+  units beside their RTL found no mismatch through ``top_pass0``, and the RTL under Verilator,
+  built as the netlists are, passes it. The run of the shorter form on all eleven netlists went
+  at 20 to 35 ms a cycle beside a CI run and was stopped after 1,780 s, before the end of its
+  input.
 - No plain ``make pnr``, with every block and both netlist tests in one call, has run.
   ``izs_boxcar`` and ``izs_cand`` were not laid out again in a call of their own.
 - The whole of ``izs_top`` has not been laid out. It is far past 40,000 cells, and only the

@@ -152,15 +152,17 @@ departs from the requirements (below).
   slew repair after that step left two pins over in each unit. `izs_boxcar` and `izs_cand` were
   not run again in one call, no call with the netlist tests has run, and the whole `izs_top` has
   not been laid out. See `doc/physical.rst`.
-- No top-level test has run to its end on a netlist. `make pd-top-test` runs `top_pass0` on the
-  units synthesized one by one at 8 beams (830,407 cells) under the RTL of `izs_top`, which
-  holds no logic of its own. The out-of-memory handler stopped all four runs in the simulator,
-  at 4.3 to 8.5 GB after 11 to 30 minutes, each time while other jobs ran. Under Verilator
-  (`make pd-top-test-vl`) the same netlists build, and one run was stopped after 34 minutes at
-  cycle 922,485, past the input but before the testbench had seen a job released. The RTL form
-  of the same test (same seed and size) releases its first job near cycle 680,800, so the
-  netlist run departs from the RTL there, either in a unit's netlist or in its simulation
-  under Verilator's two-state models. This is not diagnosed (`doc/physical.rst`).
+- No top-level test has passed on a netlist. `make pd-top-test-vl` runs `top_pass0` under
+  Verilator on the units synthesized one by one at 8 beams (833,278 cells) under the RTL of
+  `izs_top`, which holds no logic of its own, and `make pd-top-test-vl-short` runs it stopped
+  after 300 frames, which still takes one job through every unit to candidates checked against
+  the model. The earlier report of a netlist run that released no job came from output that
+  was never flushed, and does not show a fault. Each unit's netlist ran in lockstep beside its
+  RTL through the whole of `top_pass0` (`make pd-lockstep-UNIT`, the same start state in both)
+  with no control or payload mismatch, and the RTL under Verilator, built as the netlists are,
+  passes. The run of the shorter form on all eleven netlists went at 20 to 35 ms a cycle, partly
+  beside a CI run, and was stopped after 1,780 s before the end of its input, so it did not pass
+  (`doc/physical.rst`).
 - The live-row count of a record is the job's count (specification, Live rows of a job), and
   it differs from the per-trial count of the mask run through the level-1 tree that the
   requirements describe. A decimated block whose last sample straddles a mask or remap change
