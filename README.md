@@ -109,7 +109,7 @@ and the layout figures from the commits named in `doc/physical.rst`.
 | line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | 99.8% of lines and 99.1% of branches (97.7% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 83 of the test plan's 83 cover points met, in 4,368 s inside `.ci/run` |
 | CI run time | `.ci/run` | about half an hour | 73 minutes (4,377 s) on a clean clone of this tree with an empty HOME (8 cores, layout and netlist runs beside it at first): lint 29 s, test 1,205 s (126 passed, 0 failed), elab 2 s, mutants 167 s and formal 746 s beside coverage 4,368 s, of which the coverage build of `tb_top` took 1,419 s |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | 994,545 cells, 240,932 registers, 1,364 macros, 2.90 mm^2; setup met with 26 ps to spare on the layout estimate; no RAM over 4,096 bits in flops |
-| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | on the present RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch` and `izs_detrend` meet every check; `izs_tree1` (8) misses one slew limit by 1.1 ps at WC, and its routed netlist, on which that call's single equivalence job gave no answer, was proved equal in two links by `make pd-eq-tree1` in a call of its own, while the call with a second slew repair (since dropped) missed two by up to 6.4 ps and its routed netlist was proved equal; `izs_tree2` misses one slew limit by 11.8 ps at WC and meets every other check; `izs_boxcar` and `izs_cand` (8) met every check in the steps of `make pnr` on commit `d241bcf` and were not run again in one call; no call with the netlist tests has run; `top_pass0` has not run to its end on the netlists of the units (four runs in the simulator stopped for memory at 4.3 to 8.5 GB, one under Verilator stopped at the time limit) |
+| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | on the present RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch` and `izs_detrend` meet every check; `izs_tree1` (8) misses one slew limit by 1.1 ps at WC, and its routed netlist, on which that call's single equivalence job gave no answer, was proved equal in two links by `make pd-eq-tree1` in a call of its own, while the call with a second slew repair (since dropped) missed two by up to 6.4 ps and its routed netlist was proved equal; `izs_tree2` misses one slew limit by 11.8 ps at WC and meets every other check; `izs_boxcar` and `izs_cand` (8) met every check in the steps of `make pnr` on commit `d241bcf` and were not run again in one call; no call with the netlist tests has run; no top-level test has passed on the netlists of the units (the eleven lockstep runs of a unit's netlist beside its RTL through `top_pass0` found no mismatch; the run of the shorter form on all eleven netlists was stopped after 1,780 s at 20 to 35 ms a cycle) |
 
 ## Known issues
 
