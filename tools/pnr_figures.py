@@ -200,26 +200,17 @@ def pnr_main(build, blocks, netlist_tests):
     # The netlist tests belong to the plain make pnr. A call for some blocks leaves them out and
     # says so, and its PASS covers only the blocks.
     if netlist_tests:
-        netlist_test = Path(build) / "sim" / "netlist_test.result"
-        if netlist_test.is_file():
-            result = netlist_test.read_text().split()
-            print(f"netlist unit test: {' '.join(result)}")
-            if not result or result[0] != "PASS":
-                details.append("FAIL netlist unit test")
+        for label, path in (("netlist unit test", Path(build) / "sim" / "netlist_test.result"),
+                            ("netlist top-level test", Path(build) / "sim" / "top_test" / "top_test.result")):
+            if not path.is_file():
+                details.append(f"FAIL {label}: no result")
                 status = 1
-        else:
-            details.append("FAIL netlist unit test: no result")
-            status = 1
-        top_test = Path(build) / "sim" / "top_test" / "top_test.result"
-        if top_test.is_file():
-            result = top_test.read_text().split()
-            print(f"netlist top-level test: {' '.join(result)}")
+                continue
+            result = path.read_text().split()
+            print(f"{label}: {' '.join(result)}")
             if not result or result[0] != "PASS":
-                details.append("FAIL netlist top-level test")
+                details.append(f"FAIL {label}")
                 status = 1
-        else:
-            details.append("FAIL netlist top-level test: no result")
-            status = 1
     else:
         print("netlist unit test: not part of this call")
         print("netlist top-level test: not part of this call")

@@ -85,9 +85,8 @@ def reset_bench(netlist, top, payload_names):
     print("\n".join(lines))
 
 
-def shim(netlist, top, params):
-    port_list = ports(netlist, top)
-    values = [param.split("=", 1) for param in params]
+def wrapper_header(top, values, port_list):
+    # The netlist was built for these parameter values alone, so any other stops the run.
     if values:
         lines = [f"module {top} #("]
         lines += [f"    parameter {name} = {value}," for name, value in values[:-1]]
@@ -100,12 +99,17 @@ def shim(netlist, top, params):
         declarations.append(f"    {direction} wire {vector}{name}")
     lines.append(",\n".join(declarations))
     lines += [");", ""]
-
-    # The netlist was built for these values alone, so any other stops the run.
     for name, value in values:
         lines += ["  initial begin", f"    if ({name} != {value}) begin",
                   f"      $fatal(1, \"netlist of {top} is built for {name} = {value}\");", "    end",
                   "  end", ""]
+    return lines
+
+
+def shim(netlist, top, params):
+    port_list = ports(netlist, top)
+    values = [param.split("=", 1) for param in params]
+    lines = wrapper_header(top, values, port_list)
 
     lines += [f"  {top}_gates gates ("]
     lines.append(",\n".join(f"      .{name}({name})" for _, _, name in port_list))
@@ -134,23 +138,7 @@ def lockstep(netlist, top, arguments):
     values = [param.split("=", 1) for param in params]
     outputs = {name for direction, _, name in port_list if direction == "output"}
 
-    if values:
-        lines = [f"module {top} #("]
-        lines += [f"    parameter {name} = {value}," for name, value in values[:-1]]
-        lines += [f"    parameter {values[-1][0]} = {values[-1][1]}", ") ("]
-    else:
-        lines = [f"module {top} ("]
-    declarations = []
-    for direction, width, name in port_list:
-        vector = f"[{width - 1}:0] " if width > 1 else ""
-        declarations.append(f"    {direction} wire {vector}{name}")
-    lines.append(",\n".join(declarations))
-    lines += [");", ""]
-
-    for name, value in values:
-        lines += ["  initial begin", f"    if ({name} != {value}) begin",
-                  f"      $fatal(1, \"netlist of {top} is built for {name} = {value}\");", "    end",
-                  "  end", ""]
+    lines = wrapper_header(top, values, port_list)
 
     # The RTL drives the design, and the netlist runs beside it on the same inputs.
     for direction, width, name in port_list:
