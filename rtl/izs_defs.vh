@@ -27,9 +27,15 @@
 `define IZS_TAG_W 4
 `define IZS_PASSES 6
 `define IZS_PASS_W 3
+`define IZS_PASS_ROWS 8  // stream rows per beam, the pass count rounded up to a power of two
 `define IZS_DEC_TILE_LOW 16  // first tile searched by passes 1 and up
 `define IZS_LANES 8
 `define IZS_WIDTHS 9
+
+// STREAMS
+// A stream is one (beam, pass) pair. Per-stream arrays hold MAX_BEAMS x IZS_PASS_ROWS rows and
+// are indexed {beam, pass}, so no index that the field widths allow can pass their end.
+`define IZS_STREAM(beam, pass) {beam, pass}
 
 // MEMORY LAYOUT
 `define IZS_BUF_SHIFT 21
