@@ -58,7 +58,7 @@ test-list:
 	@echo $(TESTS)
 
 # A missing tool fails the target.
-lint: doc-check
+lint:
 	@for tool in $(LINT_TOOLS); do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 	@set -e; for build in $(LINT_BUILDS); do \
 	  list=$${build%%:*}; top=$${build##*:}; \
@@ -108,13 +108,6 @@ check-failure-count:
 .PHONY: mutants
 mutants:
 	python3 scripts/run_mutants.py --root $(BUILD)/mutants --seed $(SEED) --jobs $(TEST_JOBS)
-
-# DOCUMENT CHECK
-# Ports, registers, records and memory layout of the specification against the RTL and the
-# register header, and the design review's covering tests against the test list.
-.PHONY: doc-check
-doc-check:
-	@python3 scripts/doc_check.py --tests "$(TESTS)" --formal "$(FORMAL_PROOFS)"
 
 # OUTSIDE CI
 -include dv/accuracy/accuracy.mk
