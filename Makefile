@@ -81,12 +81,21 @@ RUN_TESTS := $(TESTS)
 endif
 
 # Each of the TEST_JOBS lanes keeps to one CPU and takes the longest test left, by the CPU
-# seconds of the coverage runs.
+# seconds of the coverage runs. With COVERAGE=1 every test runs once in its coverage build under
+# Verilator instead (dv/coverage/coverage.mk), and its data is left for make coverage-report, so
+# CI simulates each test once.
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+test:
+	@$(MAKE) --no-print-directory cov-test COV_TESTS="$(RUN_TESTS)" SEED=$(SEED) BEAMS=$(BEAMS) BUILD=$(BUILD)
+	@sh dv/summarize.sh $(BUILD)/coverage/results dv/known_issues.txt $(RUN_TESTS)
+else
 test:
 	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
 	@python3 scripts/run_tests.py --jobs $(TEST_JOBS) --times dv/coverage/run_times.txt \
 	  --make-arg SEED=$(SEED) --make-arg BEAMS=$(BEAMS) $(RUN_TESTS) || true
 	@sh dv/summarize.sh $(BUILD)/results dv/known_issues.txt $(RUN_TESTS)
+endif
 
 vtest:
 	@status=0; for t in $(RUN_TESTS); do \

@@ -2,7 +2,7 @@
 # test table below costs about a second of CPU per make call, so it is only read when a goal
 # needs it, and make test and the mutants, which call make once per test, skip it.
 ifndef COV_MK_INCLUDED
-ifneq ($(filter coverage coverage-times cov-%,$(MAKECMDGOALS)),)
+ifneq ($(filter coverage coverage-report coverage-times cov-%,$(MAKECMDGOALS)),)
 COV_MK_INCLUDED := 1
 
 COV_SELF := $(lastword $(MAKEFILE_LIST))
@@ -97,12 +97,14 @@ COV_ORDER := $(shell printf '%s\n' $(COV_KNOWN) | \
   sort -s -k1,1gr | cut -d' ' -f2)
 
 # Verilator skips a build whose sources and options are unchanged. Its own make runs outside the
-# jobserver, so --build-jobs sets its parallelism and the runs are not starved of job slots. The
-# CPU seconds are appended, because the first build is asked for twice in one make coverage.
+# jobserver, so --build-jobs sets its parallelism and the runs are not starved of job slots. A
+# build leaves a stamp, which cov-test clears first, so that the runs of the build made ahead of
+# the others start at once in the make of the runs and are not held behind a second look at it.
 define cov_build_rule
 .PHONY: cov-build-$(1)
-cov-build-$(1):
-	@mkdir -p $(COV_DIR)/obj/$(1) $(COV_DIR)/logs
+cov-build-$(1): $(COV_DIR)/stamp/$(1)
+$(COV_DIR)/stamp/$(1):
+	@mkdir -p $(COV_DIR)/obj/$(1) $(COV_DIR)/logs $(COV_DIR)/stamp
 	@start=$$$$(date +%s); \
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(if $(COV_OBJCACHE),CCACHE_DIR=$(abspath $(COV_DIR))/ccache) \
 	  $(COV_TIMER) -a -f '%U %S' -o $(COV_DIR)/logs/build.$(1).cpu \
@@ -113,6 +115,7 @@ cov-build-$(1):
 	  --top-module $(3) -Mdir $(COV_DIR)/obj/$(1) -o sim $(VERILATOR_OPTIONS) \
 	  > $(COV_DIR)/logs/build.$(1).log 2>&1 || \
 	  { echo "FAIL build $(1) ($(COV_DIR)/logs/build.$(1).log)"; exit 1; }; \
+	touch $$@; \
 	echo "built $(1) in $$$$(($$$$(date +%s) - start)) s, $$$$(awk '{ sum += $$$$1 + $$$$2 } END { printf "%d", sum }' \
 	  $(COV_DIR)/logs/build.$(1).cpu) s of CPU"
 endef
@@ -144,7 +147,7 @@ $(foreach test,$(COV_KNOWN),$(if $(filter cov-build-$(call cov_group,$(test)),$(
   $(eval $(call cov_build_rule,$(call cov_group,$(test)),$(COV_LIST.$(test)),$(COV_TOP.$(test))))))
 $(foreach test,$(COV_KNOWN),$(eval $(call cov_run_rule,$(test),$(call cov_group,$(test)))))
 
-.PHONY: coverage coverage-times cov-runs
+.PHONY: coverage coverage-report coverage-times cov-test cov-runs
 
 # The build of the longest listed run is made first and alone, because the longest chain waits
 # for it and the other builds would share its cores. The other builds follow the first COV_JOBS
@@ -161,11 +164,20 @@ cov-runs: $(COV_HEAD) $(addprefix cov-build-,$(COV_GROUPS)) \
 # known_unmet.txt does not list, and on a listed point that is met. The runs stand on a recipe
 # line of their own, because make -n still runs a line that holds the recursive make.
 coverage:
+	@$(MAKE) --no-print-directory -f $(COV_TOP_MAKEFILE) -f $(COV_SELF) cov-test \
+	  BUILD=$(BUILD) SEED=$(SEED) BEAMS=$(BEAMS) COV_TESTS="$(COV_TESTS)"
+	@$(MAKE) --no-print-directory -f $(COV_TOP_MAKEFILE) -f $(COV_SELF) coverage-report \
+	  BUILD=$(BUILD) SEED=$(SEED) BEAMS=$(BEAMS) COV_TESTS="$(COV_TESTS)"
+
+# cov-test makes the builds and the runs of COV_TESTS, and runs the tests whose build holds no
+# RTL in the simulator, so that every test of COV_TESTS has a result in $(COV_DIR)/results. A
+# failed run does not fail it. make test COVERAGE=1 counts the results.
+cov-test:
 	@for tool in verilator verilator_coverage $(COV_TIMER); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@[ -f $(COV_TIMES) ] || { echo "coverage: missing list of run times $(COV_TIMES)"; exit 1; }
-	@rm -rf $(COV_DIR)/dat $(COV_DIR)/results $(COV_DIR)/logs $(COV_DIR)/annotated; \
+	@rm -rf $(COV_DIR)/dat $(COV_DIR)/results $(COV_DIR)/logs $(COV_DIR)/annotated $(COV_DIR)/stamp; \
 	mkdir -p $(COV_DIR)/results; \
 	date +%s > $(COV_DIR)/start; \
 	echo "coverage: $(words $(COV_KNOWN)) tests in $(words $(COV_GROUPS)) builds, compiler cache $(or $(COV_OBJCACHE),none)"
@@ -173,6 +185,19 @@ coverage:
 	  BUILD=$(BUILD) SEED=$(SEED) BEAMS=$(BEAMS) COV_TESTS="$(COV_TESTS)" || true)
 	@$(MAKE) --no-print-directory -f $(COV_TOP_MAKEFILE) -f $(COV_SELF) -k -j$(COV_JOBS) cov-runs \
 	  BUILD=$(BUILD) SEED=$(SEED) BEAMS=$(BEAMS) COV_TESTS="$(COV_TESTS)" || true
+	@$(if $(COV_NO_RTL),rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results && \
+	  python3 scripts/run_tests.py --jobs $(COV_JOBS) --times $(COV_TIMES) \
+	    --make-arg SEED=$(SEED) --make-arg BEAMS=$(BEAMS) --make-arg BUILD=$(BUILD) $(COV_NO_RTL) && \
+	  for test in $(COV_NO_RTL); do \
+	    [ -f $(BUILD)/results/$$test.result ] && cp $(BUILD)/results/$$test.result $(COV_DIR)/results/; \
+	  done; true)
+
+# The merge and report take the data that cov-test left.
+coverage-report:
+	@for tool in verilator_coverage; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	@[ -f $(COV_DIR)/start ] || { echo "coverage: no runs in $(COV_DIR)"; exit 1; }
 	@start=$$(cat $(COV_DIR)/start); \
 	dats=$$(ls $(COV_DIR)/dat/*.dat 2> /dev/null); status=0; \
 	if [ -n "$$dats" ]; then \

@@ -70,28 +70,30 @@ test checks, and what is not yet checked, is in the results and known issues bel
 The test command is
 
 ```
-make test QUICK=0 SEED=1 BEAMS=2   # every unit and top-level test, as CI runs it
-make test SEED=n BEAMS=2           # the quick set
+make test QUICK=0 SEED=1 BEAMS=2 COVERAGE=1   # every test once under Verilator's coverage build, as CI runs it
+make test QUICK=0 SEED=1 BEAMS=2              # every unit and top-level test in the simulator
+make test SEED=n BEAMS=2                      # the quick set
 ```
 
 `make lint` runs Verilator and slang on the shipped build, `make elab` runs the synthesis
-tool's elaboration check, and `.ci/run` installs what it needs and runs lint, test, elab, the failure count check,
-formal, mutants and coverage. Coverage and the proofs start first in the background, in build
-folders of their own, and the other steps run beside them. The tool commands live in `tools/`
-(see `tools/README.rst`). Test inputs written by the project go in `dv/tests/cases/`, and
-inputs from elsewhere in `dv/tests/fixtures/`.
+tool's elaboration check, and `.ci/run` installs what it needs and runs lint, elab, the failure
+count check, test, coverage, mutants and formal. The test step runs every test once in its
+coverage build, one job per core, and the coverage step merges the data that it leaves, so CI
+simulates each test once. The proofs and the mutants run beside the test step in the
+background, in build folders of their own. The tool commands live in `tools/` (see
+`tools/README.rst`). Test inputs written by the project go in `dv/tests/cases/`, and inputs
+from elsewhere in `dv/tests/fixtures/`.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `rtl/izs_top.f` and the primitives, after `make doc-check` |
-| `make doc-check` | the specification's ports, registers, records and memory layout against the RTL and the register header, and the design review's covering tests against the test list |
-| `make test` | the quick set of unit and top-level tests in the simulator (`QUICK=0`: all of them), with the pass/fail count |
+| `make lint` | Verilator `-Wall` and slang on `rtl/izs_top.f` and the primitives |
+| `make test` | the quick set of unit and top-level tests in the simulator (`QUICK=0`: all of them, `COVERAGE=1`: in the coverage builds under Verilator), with the pass/fail count |
 | `make elab` | elaboration check: no latch, loop, undriven or multiply driven net |
 | `make check-failure-count` | a deliberate test bug in a copy of the tree (one checker assertion inverted): `top_pass0` must then print `TEST FAILED` and its make target must fail |
 | `make vtest` | the same tests built with Verilator, one build per testbench |
 | `make formal` | small-size proofs with SymbiYosys and the same properties as simulation checkers |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy against its test |
-| `make coverage` | line, branch and cover-point coverage of every test under Verilator (in CI) |
+| `make coverage` | line, branch and cover-point coverage of every test under Verilator: the runs (`make cov-test`) and the merge and report (`make coverage-report`, in CI after the test step) |
 | `make accuracy` | pulse recovery against NumPy brute-force dedispersion and the baseline against SciPy's median filter, on the reference model for every run and on the RTL for the runs of `ACC_RTL_RUNS` (outside CI) |
 | `make accuracy-narrow` | the width-1 S/N that the tree keeps at every pass-0 trial (outside CI) |
 | `make perf` | the full-load run at 64 beams with utilization and job latency (outside CI, 77 minutes on a quiet machine, 160 on a shared one) |
