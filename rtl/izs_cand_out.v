@@ -62,8 +62,8 @@ module izs_cand_out #(
   localparam TAG_W = `IZS_TAG_W;
   localparam TOP_W = SNR_W + 10 + POS_W + 4 + 1;
   localparam BEAM_IDX_W = $clog2(MAX_BEAMS);
-  localparam SHED_SLOTS = `IZS_PASSES * MAX_BEAMS;  // pass-major, beam below
-  localparam SHED_IDX_W = `IZS_PASS_W + BEAM_IDX_W;
+  localparam SHED_SLOTS = MAX_BEAMS * `IZS_PASS_ROWS;  // one per stream row
+  localparam SHED_IDX_W = BEAM_IDX_W + `IZS_PASS_W;
   localparam SAMPLE_W = `IZS_SAMPLE_W;
   localparam START_W = POS_W + 1;
   localparam OFFSET_W = START_W + `IZS_PASSES - 1;
@@ -183,13 +183,13 @@ module izs_cand_out #(
   reg [`IZS_BLK_W-1:0] shed_first_cap_reg;
   reg [SAMPLE_W-1:0] shed_k0_reg;
 
-  wire [`IZS_PASS_W-1:0] shed_pass = shed_pick_reg[SHED_IDX_W-1-:`IZS_PASS_W];
+  wire [`IZS_PASS_W-1:0] shed_pass = shed_pick_reg[`IZS_PASS_W-1:0];
   wire [`IZS_BEAM_W-1:0] shed_beam = {
-    {(`IZS_BEAM_W - BEAM_IDX_W) {1'b0}}, shed_pick_reg[BEAM_IDX_W-1:0]
+    {(`IZS_BEAM_W - BEAM_IDX_W) {1'b0}}, shed_pick_reg[SHED_IDX_W-1-:BEAM_IDX_W]
   };
 
   // Beam numbers stay below MAX_BEAMS, which leaves the upper beam bits unread.
-  wire [SHED_IDX_W-1:0] sh_index = {sh_pass, sh_beam[BEAM_IDX_W-1:0]};
+  wire [SHED_IDX_W-1:0] sh_index = `IZS_STREAM(sh_beam[BEAM_IDX_W-1:0], sh_pass);
   wire unused_sh_beam = ^sh_beam;
   wire shed_capture = out_state_reg == OUT_SHED_READ;
   wire sh_hits_capture = sh_valid && shed_capture && sh_index == shed_pick_reg;
@@ -262,12 +262,16 @@ module izs_cand_out #(
 
   // The counts are banked by pass, which keeps each flop array at MAX_BEAMS entries.
   wire count_restart = !shed_pending_reg[sh_index] || sh_hits_capture;
-  wire [BEAM_IDX_W-1:0] count_beam = sh_index[BEAM_IDX_W-1:0];
-  wire [BEAM_IDX_W-1:0] pick_beam = shed_pick_reg[BEAM_IDX_W-1:0];
-  wire [15:0] pick_count[0:`IZS_PASSES-1];
+  wire [BEAM_IDX_W-1:0] count_beam = sh_beam[BEAM_IDX_W-1:0];
+  wire [BEAM_IDX_W-1:0] pick_beam = shed_beam[BEAM_IDX_W-1:0];
+  wire [15:0] pick_count[0:`IZS_PASS_ROWS-1];
 
   genvar gp;
   generate
+    for (gp = `IZS_PASSES; gp < `IZS_PASS_ROWS; gp = gp + 1) begin : g_count_none
+      assign pick_count[gp] = 16'd0;
+    end
+
     for (gp = 0; gp < `IZS_PASSES; gp = gp + 1) begin : g_count_bank
       reg [15:0] count_reg[0:MAX_BEAMS-1];
       wire count_write = sh_valid && sh_pass == gp[`IZS_PASS_W-1:0];
