@@ -97,7 +97,9 @@ def main():
     if os.path.exists(args.table):
         with open(args.table) as handle:
             rows = [line.rstrip("\n") for line in handle if line.strip()]
-    next_id = len([r for r in rows if not r.startswith(("id\t", "#"))]) + 1
+    # Rows leave the table when their line is gone, so a new row takes the next id after the largest.
+    ids = [int(r.split("\t", 1)[0][1:]) for r in rows if re.match(r"M\d+\t", r)]
+    next_id = max(ids, default=0) + 1
     if not rows:
         rows.append("# Deliberate test bugs. Each row is applied to a copy of the RTL by scripts/run_mutants.py, never to the product.")
         rows.append("id\tfile\tline\tclass\told\tnew\ttest")
