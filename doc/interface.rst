@@ -1379,8 +1379,8 @@ samples k with the same value of (k - (b mod 8)) >> 3, and it runs on
 across block ends. A group that crosses a 4 KiB boundary (which
 includes every block end) goes out as two shorter bursts split at the
 boundary, once the group is complete. The last group of a closed block
-goes out at the close. Positions of a block that hold no sample are not
-written.
+goes out after the close (see Block closes). Positions of a block that
+hold no sample are not written.
 
 Read bursts carry 8 samples of one trial region (16 beats) at a
 512-byte aligned address. A job reads tile j from the two regions j of
@@ -1388,6 +1388,43 @@ slots (m - 1) mod 4 and m mod 4. Bursts that lie wholly outside the job's
 valid range may be left out, and the order of reads is free. No burst of
 block m's buffer is read before the write response of its last burst has
 returned.
+
+Block closes
+~~~~~~~~~~~~
+
+Level 1 hands every close to the writer as a close token of one (beam,
+pass), in order with the sample beats (``t1_close`` on the writer's
+``t1_*`` input). The writer takes a close token in the cycle in which it
+is presented, whatever complete groups, carry records and write
+responses are outstanding. A close therefore holds level 1 for 0 cycles:
+outside reset, ``t1_ready`` is high in every cycle in which ``t1_valid``
+and ``t1_close`` are both high. The walk of closes after STOP, a
+``BEAMS`` decrease or a ``PASS_EN`` change (up to 384 at 64 beams) never
+stalls ingest.
+
+The writer works each close in the background:
+
+* The close ends the open block of its (beam, pass). Its open group goes
+  out as bursts of the positions written, and a block that waited for
+  that group is completed with it. A close of a (beam, pass) with no
+  open block changes nothing, and a second close of a (beam, pass)
+  before the first has been worked adds nothing.
+* A closed group goes out after every burst of its own (beam, pass) that
+  preceded the close. It is queued only while no complete group waits,
+  so a complete group waits at most for one closed group. The order
+  among closed groups is free.
+* The DONE of a closed block follows the write response of the last
+  burst of its buffer, as for any block, so its job is released then
+  (see Jobs and shedding). A closed block whose last group went out
+  before the close is completed after the responses of that group.
+* The writer reports idle only when every close has been worked and its
+  bursts have had their responses, so the STOP drain waits for them.
+
+A sample beat of a (beam, pass) whose close the writer has not yet
+worked, up to the read of the closed group, waits on ``t1_*``. That
+happens only when a block is reopened within a few frames of its close,
+because a beam or pass returns at an activation and RUN follows the
+drain.
 
 Carry records
 ~~~~~~~~~~~~~
