@@ -101,8 +101,8 @@ module izs_wdma #(
   localparam PASS_W = `IZS_PASS_W;
   localparam PASSES = `IZS_PASSES;
   localparam BW = $clog2(MAX_BEAMS);
-  localparam BP_W = PASS_W + BW;  // stream index {pass, beam}
-  localparam STREAMS = MAX_BEAMS * PASSES;  // (beam, pass) pairs
+  localparam STREAM_W = BW + PASS_W;
+  localparam STREAMS = MAX_BEAMS * `IZS_PASS_ROWS;  // rows of the per-stream arrays
   localparam BEAM_ENTRIES = 512 + 256 * (PASSES - 1);  // packing words: 512 for pass 0, 256 above
   localparam PACK_DEPTH = MAX_BEAMS * BEAM_ENTRIES;
   localparam PACK_AW = $clog2(PACK_DEPTH);
@@ -122,22 +122,30 @@ module izs_wdma #(
   localparam STATE_W = 1 + BLK_W + POS_W + 1 + 3 + INFO_W + 1 + INFO_W + POS_W;
 
   // INPUT SLICE
-  localparam IN_W = PACK_AW + BEAM_W + PASS_W + BLK_W + POS_W + 5 + 1 + DATA_W + 5 + SNR_W + LIVE_W;
+  localparam IN_W = PACK_AW + BEAM_W + PASS_W + BLK_W + POS_W + 5 + 1 + DATA_W + 3 + SNR_W + LIVE_W;
 
   wire [PACK_AW-1:0] t1_beam_base = {{(PACK_AW - BW) {1'b0}}, t1_beam[BW-1:0]} * BEAM_ENTRIES_A;
   wire in_valid;
   wire in_ready;
   wire t1_skid_ready;
+  reg [STREAMS-1:0] close_wait_reg;  // closes taken and not yet worked
 
-  assign t1_ready = t1_skid_ready && rst_n;
+  // Close tokens never enter the slice. They are taken at once and worked later from their
+  // stream's wait flag, and a sample beat of a stream whose close still waits is held here.
+  wire [STREAM_W-1:0] t1_stream = `IZS_STREAM(t1_beam[BW-1:0], t1_pass);
+  wire close_take = t1_valid && t1_close && rst_n;
+  wire t1_held = t1_valid && !t1_close && close_wait_reg[t1_stream];
+
+  assign t1_ready = rst_n && (close_take || (t1_skid_ready && !t1_held));
   wire [IN_W-1:0] in_word;
+  wire unused_close_token = ^{t1_close_any};
 
   izs_skid #(
       .WIDTH(IN_W)
   ) u_in_skid (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(t1_valid && rst_n),
+      .s_valid(t1_valid && !t1_close && !t1_held && rst_n),
       .s_ready(t1_skid_ready),
       .s_data({
         t1_beam_base,
@@ -151,8 +159,6 @@ module izs_wdma #(
         t1_last,
         t1_start,
         t1_start_cfg,
-        t1_close,
-        t1_close_any,
         t1_snr_thr,
         t1_live_count
       }),
@@ -167,23 +173,18 @@ module izs_wdma #(
   wire [BLK_W-1:0] in_blk = in_word[IN_W-PACK_AW-BEAM_W-PASS_W-1-:BLK_W];
   wire [POS_W-1:0] in_pos = in_word[IN_W-PACK_AW-BEAM_W-PASS_W-BLK_W-1-:POS_W];
   wire [4:0] in_trial = in_word[IN_W-PACK_AW-BEAM_W-PASS_W-BLK_W-POS_W-1-:5];
-  wire in_half = in_word[DATA_W+5+SNR_W+LIVE_W];
-  wire [DATA_W-1:0] in_data = in_word[DATA_W+5+SNR_W+LIVE_W-1-:DATA_W];
-  wire in_last = in_word[4+SNR_W+LIVE_W];
-  wire in_start = in_word[3+SNR_W+LIVE_W];
-  wire in_start_cfg = in_word[2+SNR_W+LIVE_W];
-  wire in_close = in_word[1+SNR_W+LIVE_W];
+  wire in_half = in_word[DATA_W+3+SNR_W+LIVE_W];
+  wire [DATA_W-1:0] in_data = in_word[DATA_W+3+SNR_W+LIVE_W-1-:DATA_W];
+  wire in_last = in_word[2+SNR_W+LIVE_W];
+  wire in_start = in_word[1+SNR_W+LIVE_W];
+  wire in_start_cfg = in_word[SNR_W+LIVE_W];
   wire [SNR_W-1:0] in_snr = in_word[SNR_W+LIVE_W-1:LIVE_W];
   wire [LIVE_W-1:0] in_live = in_word[LIVE_W-1:0];
 
-  // The close token's own position is not needed, because the stream state keeps the last one.
-  wire [BEAM_W:0] unused_in = {in_word[SNR_W+LIVE_W], in_beam};
-
   // BEAT STAGE
-  wire [BP_W-1:0] in_bp = {in_pass, in_beam[BW-1:0]};
+  wire [STREAM_W-1:0] in_stream = `IZS_STREAM(in_beam[BW-1:0], in_pass);
   wire [2:0] in_slot_e = in_pos[2:0] - in_beam[2:0];
-  wire in_event = in_close || in_last;
-  wire in_group_end = in_close || (in_last && in_slot_e == 3'd7);
+  wire in_group_end = in_last && in_slot_e == 3'd7;
   wire in_pass0 = in_pass == {PASS_W{1'b0}};
   wire [PASS_W+7:0] in_pass_off = in_pass0 ? {(PASS_W + 8) {1'b0}} : {in_pass + 1'b1, 8'd0};
   wire [8:0] in_local = in_pass0 ? {in_trial, in_slot_e, in_half} :
@@ -194,15 +195,14 @@ module izs_wdma #(
   reg [STREAMS-1:0] busy_reg;
   wire ev_room;
   wire [PACK_AW-1:0] read_addr;
-  wire pack_write_want = in_valid && !in_close && !busy_reg[in_bp] && (!in_event || ev_room);
+  wire pack_write_want = in_valid && !busy_reg[in_stream] && (!in_last || ev_room);
   wire pack_read_want;
   reg pack_turn_read_reg;
   wire bank_clash = pack_write_want && pack_read_want && in_pack_addr[0] == read_addr[0];
   wire pack_write = pack_write_want && !(bank_clash && pack_turn_read_reg);
   wire pack_read = pack_read_want && !(bank_clash && !pack_turn_read_reg);
-  wire close_take = in_valid && in_close && !busy_reg[in_bp] && ev_room;
 
-  assign in_ready = pack_write || close_take;
+  assign in_ready = pack_write;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -213,13 +213,13 @@ module izs_wdma #(
   end
 
   // SAMPLE EVENTS
-  // {beam, pass, blk, pos, start, start_cfg, close, snr_thr, live_count}
-  localparam SEV_W = BEAM_W + PASS_W + BLK_W + POS_W + 3 + SNR_W + LIVE_W;
+  // {beam, pass, blk, pos, start, start_cfg, snr_thr, live_count}
+  localparam SEV_W = BEAM_W + PASS_W + BLK_W + POS_W + 2 + SNR_W + LIVE_W;
   wire sev_valid;
   wire sev_pop;
   wire [SEV_W-1:0] sev_word;
   wire [2:0] sev_level;
-  wire sev_push = in_ready && in_event;
+  wire sev_push = in_ready && in_last;
 
   izs_fifo #(
       .WIDTH(SEV_W),
@@ -229,9 +229,7 @@ module izs_wdma #(
       .rst_n(rst_n),
       .s_valid(sev_push),
       .s_ready(ev_room),
-      .s_data({
-        in_beam, in_pass, in_blk, in_pos, in_start, in_start_cfg, in_close, in_snr, in_live
-      }),
+      .s_data({in_beam, in_pass, in_blk, in_pos, in_start, in_start_cfg, in_snr, in_live}),
       .m_valid(sev_valid),
       .m_ready(sev_pop),
       .m_data(sev_word),
@@ -289,22 +287,47 @@ module izs_wdma #(
   localparam CTL_WRITE = 2'd3;
 
   reg [1:0] ctl_state_reg;
+  reg ctl_close_reg;  // the event in work is a close
   reg [STREAMS-1:0] known_reg;  // first-use flags of the stream state RAM
   reg [STATE_W-1:0] st_word;  // state of the event's stream as read
   reg [STATE_W-1:0] st_next_reg;
   reg known_hit_reg;
   wire [STATE_W-1:0] st_rdata;
 
-  wire [BEAM_W-1:0] ev_beam = sev_word[SEV_W-1-:BEAM_W];
-  wire [PASS_W-1:0] ev_pass = sev_word[SEV_W-BEAM_W-1-:PASS_W];
+  // CLOSE SCAN
+  // The scan stops on a waiting close and leaves it only once the close has been worked.
+  reg [BW-1:0] scan_beam_reg;
+  reg [PASS_W-1:0] scan_pass_reg;
+  wire [STREAM_W-1:0] scan_stream = `IZS_STREAM(scan_beam_reg, scan_pass_reg);
+  wire scan_hit = close_wait_reg[scan_stream];
+  wire ctl_idle = ctl_state_reg == CTL_IDLE;
+  wire ev_is_close = ctl_idle ? !sev_valid : ctl_close_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_beam_reg <= {BW{1'b0}};
+      scan_pass_reg <= {PASS_W{1'b0}};
+    end else if (ctl_idle && !scan_hit) begin
+      if (scan_pass_reg == PASSES - 1) begin
+        scan_beam_reg <= scan_beam_reg + 1'b1;
+        scan_pass_reg <= {PASS_W{1'b0}};
+      end else begin
+        scan_pass_reg <= scan_pass_reg + 1'b1;
+      end
+    end
+  end
+
+  wire [BEAM_W-1:0] ev_beam = ev_is_close ? {{(BEAM_W - BW) {1'b0}}, scan_beam_reg} :
+                                            sev_word[SEV_W-1-:BEAM_W];
+  wire [PASS_W-1:0] ev_pass = ev_is_close ? scan_pass_reg : sev_word[SEV_W-BEAM_W-1-:PASS_W];
   wire [BLK_W-1:0] ev_blk = sev_word[SEV_W-BEAM_W-PASS_W-1-:BLK_W];
   wire [POS_W-1:0] ev_pos = sev_word[SEV_W-BEAM_W-PASS_W-BLK_W-1-:POS_W];
-  wire ev_start = sev_word[SNR_W+LIVE_W+2];
-  wire ev_start_cfg = sev_word[SNR_W+LIVE_W+1];
-  wire ev_close = sev_word[SNR_W+LIVE_W];
+  wire ev_start = sev_word[SNR_W+LIVE_W+1];
+  wire ev_start_cfg = sev_word[SNR_W+LIVE_W];
+  wire ev_close = ctl_close_reg;
   wire [SNR_W-1:0] ev_snr = sev_word[SNR_W+LIVE_W-1:LIVE_W];
   wire [LIVE_W-1:0] ev_live = sev_word[LIVE_W-1:0];
-  wire [BP_W-1:0] ev_bp = {ev_pass, ev_beam[BW-1:0]};
+  wire [STREAM_W-1:0] ev_stream = `IZS_STREAM(ev_beam[BW-1:0], ev_pass);
 
   // state fields
   wire st_open = st_word[STATE_W-1];
@@ -355,7 +378,7 @@ module izs_wdma #(
   reg [2:0] cmd_hi;
   reg cmd_prev_done;
   reg cmd_cur_done;
-  reg direct_clear;
+  reg close_lock;
   reg desc_prev_push;
   reg desc_cur_push;
   reg [DESC_W-1:0] desc_prev;
@@ -372,7 +395,7 @@ module izs_wdma #(
     cmd_hi = st_last_pos[2:0] - ev_beam[2:0];
     cmd_prev_done = st_prev_pend;
     cmd_cur_done = st_open;
-    direct_clear = 1'b0;
+    close_lock = 1'b0;
     desc_prev_push = 1'b0;
     desc_cur_push = 1'b0;
     desc_prev = {ev_beam, ev_pass, st_blk - 1'b1, st_prev, st_prev_end};
@@ -382,7 +405,7 @@ module izs_wdma #(
       // close flushes the open group and completes every block it still holds
       cmd_push = st_grp_act || st_open;
       cmd_marker = !st_grp_act;
-      direct_clear = !(st_grp_act || st_open);
+      close_lock = st_grp_act;
       desc_prev_push = st_prev_pend;
       desc_cur_push = st_open;
       st_calc = {1'b0, st_blk, st_last_pos, 1'b0, st_grp_lo, st_cur, 1'b0, st_prev, st_prev_end};
@@ -420,20 +443,28 @@ module izs_wdma #(
   end
 
   // resource check before a stream is read
+  // A sample event needs flush room only at a group end. A close is worked only while no beat,
+  // event or flush of any stream waits ahead of it, and leaves descriptor room for two flushes.
   wire cmd_room;
+  wire cmd_valid;
+  wire flush_active;
   wire [3:0] desc_level;
   wire open_room;
-  wire ctl_start = ctl_state_reg == CTL_IDLE && sev_valid && cmd_room && open_room &&
-                   desc_level <= DESC_DEPTH - 2;
+  wire ev_flush_room = cmd_room && desc_level <= DESC_DEPTH - 2;
+  wire ctl_start_sample = ctl_idle && sev_valid && open_room && (!sample_flush || ev_flush_room);
+  wire ctl_start_close = ctl_idle && !sev_valid && scan_hit && !in_valid && !cmd_valid &&
+                         !flush_active && desc_level <= DESC_DEPTH - 4;
+  wire ctl_start = ctl_start_sample || ctl_start_close;
   wire ctl_calc = ctl_state_reg == CTL_CALC;
   reg desc_cur_pend_reg;
   reg [DESC_W-1:0] desc_cur_reg;
 
-  assign sev_pop = ctl_state_reg == CTL_WRITE;
+  assign sev_pop = ctl_state_reg == CTL_WRITE && !ctl_close_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ctl_state_reg <= CTL_IDLE;
+      ctl_close_reg <= 1'b0;
       known_reg <= {STREAMS{1'b0}};
       desc_cur_pend_reg <= 1'b0;
     end else begin
@@ -441,6 +472,7 @@ module izs_wdma #(
         CTL_IDLE: begin
           if (ctl_start) begin
             ctl_state_reg <= CTL_READ;
+            ctl_close_reg <= ctl_start_close;
           end
         end
         CTL_READ: begin
@@ -451,7 +483,7 @@ module izs_wdma #(
         end
         default: begin
           ctl_state_reg <= CTL_IDLE;
-          known_reg[ev_bp] <= 1'b1;
+          known_reg[ev_stream] <= 1'b1;
         end
       endcase
       desc_cur_pend_reg <= ctl_calc && desc_cur_push;
@@ -460,7 +492,7 @@ module izs_wdma #(
 
   always @(posedge clk) begin
     if (ctl_state_reg == CTL_READ) begin
-      known_hit_reg <= known_reg[ev_bp];
+      known_hit_reg <= known_reg[ev_stream];
     end
     if (ctl_calc) begin
       st_next_reg  <= st_calc;
@@ -480,7 +512,7 @@ module izs_wdma #(
       .clk(clk),
       .en(ctl_start || ctl_state_reg == CTL_WRITE),
       .we(ctl_state_reg == CTL_WRITE),
-      .addr(ev_bp),
+      .addr(ev_stream),
       .wdata(st_next_reg),
       .rdata(st_rdata)
   );
@@ -488,7 +520,6 @@ module izs_wdma #(
   // FLUSH COMMANDS
   // {beam, pass, slot, last_pos, lo, hi, prev_done, cur_done, marker}
   localparam CMD_W = BEAM_W + PASS_W + 2 + POS_W + 3 + 3 + 3;
-  wire cmd_valid;
   wire cmd_pop;
   wire [CMD_W-1:0] cmd_word;
   wire [1:0] cmd_level;
@@ -583,6 +614,7 @@ module izs_wdma #(
       .cfg_mem_base(cfg_mem_base),
       .cmd_valid(cmd_valid),
       .cmd_ready(cmd_pop),
+      .flush_active(flush_active),
       .cmd_beam(cmd_word[CMD_W-1-:BEAM_W]),
       .cmd_pass(cmd_word[CMD_W-BEAM_W-1-:PASS_W]),
       .cmd_slot(cmd_word[CMD_W-BEAM_W-PASS_W-1-:2]),
@@ -643,22 +675,22 @@ module izs_wdma #(
   wire [ BEAM_W-1:0] unused_clear_beam = clear_beam;
 
   // BUSY FLAGS
-  // A stream's packing slots stay locked from its group end until the flush has read them.
-  // The set vector is decoded under its enable, because a shift by the idle beat's unknown
-  // stream would spread X into every flag.
+  // A stream's packing slots stay locked from its group end, or from the working of a close that
+  // flushes a group, until the flush has read them. The set vectors are decoded under their
+  // enables, because a shift by the idle beat's unknown stream would spread X into every flag.
   reg  [STREAMS-1:0] busy_clear;
   reg  [STREAMS-1:0] busy_set;
   always @* begin
     busy_set = {STREAMS{1'b0}};
     if (in_ready && in_group_end) begin
-      busy_set[in_bp] = 1'b1;
+      busy_set[in_stream] = 1'b1;
+    end
+    if (ctl_calc && close_lock) begin
+      busy_set[ev_stream] = 1'b1;
     end
     busy_clear = {STREAMS{1'b0}};
     if (clear_valid) begin
-      busy_clear[{clear_pass, clear_beam[BW-1:0]}] = 1'b1;
-    end
-    if (ctl_calc && direct_clear) begin
-      busy_clear[ev_bp] = 1'b1;
+      busy_clear[`IZS_STREAM(clear_beam[BW-1:0], clear_pass)] = 1'b1;
     end
   end
 
@@ -667,6 +699,29 @@ module izs_wdma #(
       busy_reg <= {STREAMS{1'b0}};
     end else begin
       busy_reg <= (busy_reg & ~busy_clear) | busy_set;
+    end
+  end
+
+  // CLOSE WAIT FLAGS
+  // A second close of a stream before the first is worked is absorbed by the same flag.
+  reg [STREAMS-1:0] close_set;
+  reg [STREAMS-1:0] close_clear;
+  always @* begin
+    close_set = {STREAMS{1'b0}};
+    if (close_take) begin
+      close_set[t1_stream] = 1'b1;
+    end
+    close_clear = {STREAMS{1'b0}};
+    if (ctl_state_reg == CTL_WRITE && ctl_close_reg) begin
+      close_clear[ev_stream] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      close_wait_reg <= {STREAMS{1'b0}};
+    end else begin
+      close_wait_reg <= (close_wait_reg & ~close_clear) | close_set;
     end
   end
 
@@ -760,7 +815,8 @@ module izs_wdma #(
       end
       wd_idle_reg <= !in_valid && !sev_valid && ctl_state_reg == CTL_IDLE && !desc_cur_pend_reg &&
           !cmd_valid && desc_level == 4'd0 && !open_valid && !done_valid && !wb_m_valid &&
-          busy_reg == {STREAMS{1'b0}} && !m_axi_awvalid && !m_axi_wvalid &&
+          busy_reg == {STREAMS{1'b0}} && close_wait_reg == {STREAMS{1'b0}} &&
+          !m_axi_awvalid && !m_axi_wvalid &&
           bursts_open_reg == 6'd0 && !aw_take;
     end
   end

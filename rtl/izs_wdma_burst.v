@@ -12,6 +12,7 @@ module izs_wdma_burst #(
     // FLUSH COMMANDS
     input  wire                   cmd_valid,
     output wire                   cmd_ready,
+    output wire                   flush_active,
     input  wire [`IZS_BEAM_W-1:0] cmd_beam,
     input  wire [`IZS_PASS_W-1:0] cmd_pass,
     input  wire [            1:0] cmd_slot,
@@ -104,8 +105,7 @@ module izs_wdma_burst #(
   localparam PAGE_W = ADDR_W - 12;
   localparam PASS_W = `IZS_PASS_W;
   localparam BW = $clog2(MAX_BEAMS);
-  localparam BP_W = PASS_W + BW;
-  localparam STREAMS = MAX_BEAMS * `IZS_PASSES;
+  localparam STREAMS = MAX_BEAMS * `IZS_PASS_ROWS;
   localparam BEAM_ENTRIES = 512 + 256 * (`IZS_PASSES - 1);
   localparam PACK_AW = $clog2(MAX_BEAMS * BEAM_ENTRIES);
   localparam [PACK_AW-1:0] BEAM_ENTRIES_A = BEAM_ENTRIES[PACK_AW-1:0];
@@ -200,10 +200,11 @@ module izs_wdma_burst #(
   assign pack_read_addr = rd_addr_reg;
   wire read_final = pack_read && rd_left_reg == 5'd1;
   wire flush_end = read_final && trials_end && seg_end;
-  assign cmd_ready   = cmd_load;
-  assign clear_valid = flush_end || (cmd_load && cmd_marker);
-  assign clear_beam  = flush_end ? fl_beam_reg : cmd_beam;
-  assign clear_pass  = flush_end ? fl_pass_reg : cmd_pass;
+  assign cmd_ready    = cmd_load;
+  assign flush_active = cmd_active_reg;
+  assign clear_valid  = flush_end;
+  assign clear_beam   = fl_beam_reg;
+  assign clear_pass   = fl_pass_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -401,7 +402,7 @@ module izs_wdma_burst #(
   wire [BEAM_W-1:0] bt_beam = bt_head[BT_W-4-:BEAM_W];
   wire [PASS_W-1:0] bt_pass = bt_head[PASS_W+1:2];
   wire [1:0] bt_slot = bt_head[1:0];
-  wire [BP_W+1:0] bt_buf = {bt_pass, bt_beam[BW-1:0], bt_slot};
+  wire [BW+PASS_W+1:0] bt_buf = {`IZS_STREAM(bt_beam[BW-1:0], bt_pass), bt_slot};
   wire b_bad = m_axi_bresp[1];
   wire b_take = bt_valid && !bt_marker && m_axi_bvalid && (!bt_last_buf || done_ready);
   wire mark_take = bt_valid && bt_marker && !bt_carry && done_ready;

@@ -12,6 +12,7 @@ module izs_wdma_chk #(
     input logic               rst_n,
     input logic [       39:0] cfg_mem_base,
     input logic               t1_valid,
+    input logic               t1_close,
     input logic [        2:0] t1_pass,
     input logic [        5:0] m_axi_awid,
     input logic [       39:0] m_axi_awaddr,
@@ -40,7 +41,8 @@ module izs_wdma_chk #(
     input logic               t1_ready,
     input logic               cwerr_valid,
     input logic               ev_wr_err,
-    input logic [STREAMS-1:0] busy_flags
+    input logic [STREAMS-1:0] busy_flags,
+    input logic [STREAMS-1:0] close_flags
 );
 
   // KNOWN CONTROL
@@ -48,11 +50,20 @@ module izs_wdma_chk #(
   a_known :
   assert property (@(posedge clk) rst_n |-> !$isunknown(
       {t1_ready, wb_valid, cw_ready, cwerr_valid, ev_wr_err, m_axi_awvalid, m_axi_wvalid,
-       m_axi_bready, busy_flags}
+       m_axi_bready, busy_flags, close_flags}
   ))
   else begin
     izs_check_pkg::failures++;
     $error("%m: unknown control output");
+  end
+
+  // CLOSE TOKENS
+  // The specification bounds the hold of a close at 0 cycles, whatever the write side holds.
+  a_close_take :
+  assert property (@(posedge clk) rst_n && t1_valid && t1_close |-> t1_ready)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: close token held on the level-1 input");
   end
 
   // WRITE ADDRESS CHANNEL
@@ -265,6 +276,7 @@ bind izs_wdma izs_wdma_chk #(
     .rst_n(rst_n),
     .cfg_mem_base(cfg_mem_base),
     .t1_valid(t1_valid),
+    .t1_close(t1_close),
     .t1_pass(t1_pass),
     .m_axi_awid(m_axi_awid),
     .m_axi_awaddr(m_axi_awaddr),
@@ -293,5 +305,6 @@ bind izs_wdma izs_wdma_chk #(
     .t1_ready(t1_ready),
     .cwerr_valid(cwerr_valid),
     .ev_wr_err(ev_wr_err),
-    .busy_flags(busy_reg)
+    .busy_flags(busy_reg),
+    .close_flags(close_wait_reg)
 );

@@ -384,8 +384,11 @@ module tb_wdma;
     while (int'($urandom % 100) < t1_gap_pct) @(negedge clk);
   endtask
 
+  // t1_ready follows the beat on offer within the cycle, so it is read only after the
+  // writer has seen the new beat.
   task automatic put_beat();
     t1_valid = 1;
+    #0;
     while (!t1_ready) @(negedge clk);
     @(posedge clk);
     t1_valid <= 0;
