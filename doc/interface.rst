@@ -1398,7 +1398,9 @@ pass), in order with the sample beats (``t1_close`` on the writer's
 is presented, whatever complete groups, carry records and write
 responses are outstanding. A close therefore holds level 1 for 0 cycles:
 outside reset, ``t1_ready`` is high in every cycle in which ``t1_valid``
-and ``t1_close`` are both high. The walk of closes after STOP, a
+and ``t1_close`` are both high. ``t1_ready`` follows the beat on offer
+within the cycle, so a testbench reads it after driving the beat. The
+walk of closes after STOP, a
 ``BEAMS`` decrease or a ``PASS_EN`` change (up to 384 at 64 beams) never
 stalls ingest.
 
@@ -1421,10 +1423,10 @@ The writer works each close in the background:
   bursts have had their responses, so the STOP drain waits for them.
 
 A sample beat of a (beam, pass) whose close the writer has not yet
-worked, up to the read of the closed group, waits on ``t1_*``. That
-happens only when a block is reopened within a few frames of its close,
-because a beam or pass returns at an activation and RUN follows the
-drain.
+worked waits on ``t1_*``, and once the close is worked it waits in the
+writer until the closed group has been read. That happens only when a
+block is reopened within a few frames of its close, because a beam or
+pass returns at an activation and RUN follows the drain.
 
 Carry records
 ~~~~~~~~~~~~~
