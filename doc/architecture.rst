@@ -178,6 +178,22 @@ sees an even load. A group that crosses a 4 KiB boundary, which includes
 every block end, goes out as two bursts when it completes, and the block's
 release waits at most 7 samples for it.
 
+Closes do not take part in the beat flow. wdma takes a close token in the
+cycle it arrives and sets the wait flag of its (beam, pass), so the walk of
+up to 384 closes after STOP, a beam removal or a pass disable never holds
+tree1. ``t1_ready`` therefore depends on ``t1_close`` and on the wait flag
+of the beat's (beam, pass) within the cycle. A scan pointer steps through
+the flags, one (beam, pass) per cycle, and stops on a waiting close. The
+close is worked by the same control as a sample event once no beat, sample
+event or flush of any stream waits, with room for two data flushes left in
+the descriptor queue. Its group then goes through the flush queue like a
+complete group, which keeps the descriptors in burst order, and a complete
+group waits at most for one closed group. Sample events need room in the
+flush queue only at a group end, so the control keeps taking them while a
+flush waits for write responses. A sample beat of a (beam, pass) whose
+close still waits is held on ``t1_*``, which only a reopen within a few
+frames of the close could cause.
+
 Back end
 --------
 

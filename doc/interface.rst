@@ -1415,10 +1415,16 @@ The writer works each close in the background:
   preceded the close. It is queued only while no complete group waits,
   so a complete group waits at most for one closed group. The order
   among closed groups is free.
-* The DONE of a closed block follows the write response of the last
-  burst of its buffer, as for any block, so its job is released then
-  (see Jobs and shedding). A closed block whose last group went out
-  before the close is completed after the responses of that group.
+* The DONE of a closed block follows the working of its close and the
+  write response of the last burst of its buffer, as for any block, so
+  its job is released then (see Jobs and shedding). A closed block whose
+  last group went out before the close is completed when its close is
+  worked, after the responses of that group.
+* Closes are worked one at a time while no complete group waits. After
+  the last close token of a walk of N closes, with no sample beat
+  arriving, write responses within 800 cycles of their last beat and
+  ``wb_ready`` high, every block that the walk closed has its DONE
+  within 2,048 x N cycles.
 * The writer reports idle only when every close has been worked and its
   bursts have had their responses, so the STOP drain waits for them.
 
