@@ -13,6 +13,7 @@ module izs_wdma_chk #(
     input logic [       39:0] cfg_mem_base,
     input logic               t1_valid,
     input logic               t1_close,
+    input logic [        5:0] t1_beam,
     input logic [        2:0] t1_pass,
     input logic [        5:0] m_axi_awid,
     input logic [       39:0] m_axi_awaddr,
@@ -64,6 +65,18 @@ module izs_wdma_chk #(
   else begin
     izs_check_pkg::failures++;
     $error("%m: close token held on the level-1 input");
+  end
+
+  // A sample beat of a stream whose close still waits must not overtake the close.
+  localparam int BW = $clog2(MAX_BEAMS);
+  wire [BW+2:0] t1_stream = `IZS_STREAM(t1_beam[BW-1:0], t1_pass);
+
+  a_close_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    t1_valid && !t1_close && close_flags[t1_stream] |-> !t1_ready)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: beat of beam %0d pass %0d taken while its close waits", t1_beam, t1_pass);
   end
 
   // WRITE ADDRESS CHANNEL
@@ -277,6 +290,7 @@ bind izs_wdma izs_wdma_chk #(
     .cfg_mem_base(cfg_mem_base),
     .t1_valid(t1_valid),
     .t1_close(t1_close),
+    .t1_beam(t1_beam),
     .t1_pass(t1_pass),
     .m_axi_awid(m_axi_awid),
     .m_axi_awaddr(m_axi_awaddr),
