@@ -1400,9 +1400,8 @@ responses are outstanding. A close therefore holds level 1 for 0 cycles:
 outside reset, ``t1_ready`` is high in every cycle in which ``t1_valid``
 and ``t1_close`` are both high. ``t1_ready`` follows the beat on offer
 within the cycle, so a testbench reads it after driving the beat. The
-walk of closes after STOP, a
-``BEAMS`` decrease or a ``PASS_EN`` change (up to 384 at 64 beams) never
-stalls ingest.
+walk of closes after STOP, a ``BEAMS`` decrease or a ``PASS_EN`` change
+(up to 384 at 64 beams) never stalls ingest.
 
 The writer works each close in the background:
 
