@@ -111,15 +111,13 @@ module izs_sched #(
   localparam TAGS = 16;
   localparam TILE_CNT_W = 6;
   localparam BW = $clog2(MAX_BEAMS);
-  localparam STREAMS = MAX_BEAMS * PASSES;
+  localparam STREAMS = MAX_BEAMS * `IZS_PASS_ROWS;
   localparam SP_W = $clog2(STREAMS);
   localparam JS_W = SP_W + 2;
-  localparam REL_DEPTH = STREAMS * 4;
+  localparam REL_DEPTH = MAX_BEAMS * PASSES * 4;  // one entry per job slot of a used pass
   localparam REL_LEVEL_W = $clog2(REL_DEPTH + 1);
   localparam SH_DEPTH = 4;
   localparam OPEN_W = 8;
-  localparam integer PASSES_INT = `IZS_PASSES;
-  localparam [SP_W-1:0] PASSES_SP = PASSES_INT[SP_W-1:0];
   localparam integer DEC_TILE_LOW_INT = `IZS_DEC_TILE_LOW;
   localparam [4:0] DEC_TILE_LOW = DEC_TILE_LOW_INT[4:0];
 
@@ -130,15 +128,6 @@ module izs_sched #(
   // SHED NOTICE
   // {beam, pass, blk}
   localparam SH_W = BEAM_W + PASS_W + BLK_W;
-
-  // Streams are numbered beam x PASSES + pass, so the stream arrays hold no unused rows.
-  function [SP_W-1:0] stream;
-    input [BW-1:0] beam;
-    input [PASS_W-1:0] pass;
-    begin
-      stream = {{(SP_W - BW) {1'b0}}, beam} * PASSES_SP + {{(SP_W - PASS_W) {1'b0}}, pass};
-    end
-  endfunction
 
   // STREAM HISTORY
   reg [STREAMS-1:0] cold_next_reg;
@@ -160,7 +149,7 @@ module izs_sched #(
   reg [TILE_CNT_W-1:0] tag_sent_reg[0:TAGS-1];  // tile commands accepted
 
   // EVENT DECODE
-  wire [SP_W-1:0] wb_sp = stream(wb_beam[BW-1:0], wb_pass);
+  wire [SP_W-1:0] wb_sp = `IZS_STREAM(wb_beam[BW-1:0], wb_pass);
   wire [1:0] wb_slot = wb_blk[1:0];
   wire [BLK_W-1:0] old_cur_blk = wb_blk - 32'd4;  // job reading this slot as its own block
   wire [BLK_W-1:0] old_prev_blk = wb_blk - 32'd3;  // job reading this slot as its overlap
@@ -456,7 +445,7 @@ module izs_sched #(
   wire [SNR_W-1:0] head_snr = rel_head[SNR_W+LIVE_W:LIVE_W+1];
   wire [LIVE_W-1:0] head_live = rel_head[LIVE_W:1];
   wire head_any_live = rel_head[0];
-  wire [SP_W-1:0] head_sp = stream(head_beam[BW-1:0], head_pass);
+  wire [SP_W-1:0] head_sp = `IZS_STREAM(head_beam[BW-1:0], head_pass);
   wire head_cold = cold_next_reg[head_sp] || head_fresh;
   wire [4:0] head_first_tile = head_pass == {PASS_W{1'b0}} ? 5'd0 : DEC_TILE_LOW;
 

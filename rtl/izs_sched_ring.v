@@ -14,13 +14,13 @@ module izs_sched_ring #(
     // BLOCK EVENTS
     input  wire                                     ev_open,
     input  wire                                     ev_release,
-    input  wire [$clog2(MAX_BEAMS*`IZS_PASSES)-1:0] ev_sp,
+    input  wire [$clog2(MAX_BEAMS)+`IZS_PASS_W-1:0] ev_sp,
     input  wire [                   `IZS_BLK_W-1:0] ev_blk,
     output wire                                     shed_cur,
     output wire                                     shed_prev,
 
     // JOB START
-    input  wire [$clog2(MAX_BEAMS*`IZS_PASSES)+1:0] head_job,
+    input  wire [$clog2(MAX_BEAMS)+`IZS_PASS_W+1:0] head_job,
     input  wire [                              1:0] head_gen,
     output wire                                     head_queued,
     input  wire                                     start_job,
@@ -28,16 +28,16 @@ module izs_sched_ring #(
 
     // JOB PROGRESS
     input wire                                     fill_valid,
-    input wire [$clog2(MAX_BEAMS*`IZS_PASSES)+1:0] fill_job,
+    input wire [$clog2(MAX_BEAMS)+`IZS_PASS_W+1:0] fill_job,
     input wire [                              1:0] fill_gen,
     input wire                                     end_valid,
-    input wire [$clog2(MAX_BEAMS*`IZS_PASSES)+1:0] end_job,
+    input wire [$clog2(MAX_BEAMS)+`IZS_PASS_W+1:0] end_job,
     input wire [                              1:0] end_gen,
 
     // SOFT SHED
     output wire                                     walk_hold,
     output wire                                     walk_shed,
-    output wire [$clog2(MAX_BEAMS*`IZS_PASSES)-1:0] walk_sp,
+    output wire [$clog2(MAX_BEAMS)+`IZS_PASS_W-1:0] walk_sp,
     output wire [            $clog2(MAX_BEAMS)-1:0] walk_beam,
     output wire [                  `IZS_PASS_W-1:0] walk_pass,
     output wire [                   `IZS_BLK_W-1:0] walk_blk
@@ -47,12 +47,10 @@ module izs_sched_ring #(
   localparam PASS_W = `IZS_PASS_W;
   localparam PASSES = `IZS_PASSES;
   localparam BW = $clog2(MAX_BEAMS);
-  localparam STREAMS = MAX_BEAMS * PASSES;
+  localparam STREAMS = MAX_BEAMS * `IZS_PASS_ROWS;
   localparam SP_W = $clog2(STREAMS);
   localparam JS_W = SP_W + 2;
   localparam JOBS = STREAMS * 4;  // one job slot per ring buffer
-  localparam integer PASSES_INT = `IZS_PASSES;
-  localparam [SP_W-1:0] PASSES_SP = PASSES_INT[SP_W-1:0];
 
   // job slot states
   localparam JOB_NONE = 2'd0;
@@ -65,15 +63,6 @@ module izs_sched_ring #(
   localparam WALK_LOOK = 2'd1;
   localparam WALK_READ = 2'd2;
   localparam WALK_SHED = 2'd3;
-
-  // Streams are numbered beam x PASSES + pass, so the stream arrays hold no unused rows.
-  function [SP_W-1:0] stream;
-    input [BW-1:0] beam;
-    input [PASS_W-1:0] pass;
-    begin
-      stream = {{(SP_W - BW) {1'b0}}, beam} * PASSES_SP + {{(SP_W - PASS_W) {1'b0}}, pass};
-    end
-  endfunction
 
   // STATE
   reg [1:0] job_state_reg[0:JOBS-1];
@@ -112,7 +101,6 @@ module izs_sched_ring #(
   reg [1:0] walk_state_reg;
   reg [BW-1:0] walk_beam_reg;
   reg [PASS_W-1:0] walk_pass_reg;
-  reg [SP_W-1:0] walk_sp_reg;
   reg [1:0] walk_slot_reg;
   reg boundary_pending_reg;
   reg walk_overdue;
@@ -127,7 +115,7 @@ module izs_sched_ring #(
   always @* begin
     walk_overdue = 1'b0;
     for (p = 0; p < PASSES; p = p + 1) begin
-      pass_sp[p] = stream(walk_beam_reg, p[PASS_W-1:0]);
+      pass_sp[p] = `IZS_STREAM(walk_beam_reg, p[PASS_W-1:0]);
       pass_queued[p] = 1'b0;
       pass_oldest[p] = 2'd0;
       for (k = 0; k < 4; k = k + 1) begin
@@ -165,28 +153,26 @@ module izs_sched_ring #(
   endgenerate
 
   reg [PASS_W-1:0] pick_pass;
-  reg [SP_W-1:0] pick_sp;
   reg [1:0] pick_slot;
 
   always @* begin
     pick_pass = {PASS_W{1'b0}};
-    pick_sp   = {SP_W{1'b0}};
     pick_slot = 2'd0;
     for (p = 0; p < PASSES; p = p + 1) begin
       pick_pass = pick_pass | (pass_pick[p] ? p[PASS_W-1:0] : {PASS_W{1'b0}});
-      pick_sp   = pick_sp | (pass_pick[p] ? pass_sp[p] : {SP_W{1'b0}});
       pick_slot = pick_slot | (pass_pick[p] ? pass_oldest[p] : 2'd0);
     end
   end
 
+  wire [SP_W-1:0] pick_sp = `IZS_STREAM(walk_beam_reg, pick_pass);
   wire walk_found = |pass_queued;
-  wire [JS_W-1:0] walk_job = {walk_sp_reg, walk_slot_reg};
+  wire [JS_W-1:0] walk_job = {walk_sp, walk_slot_reg};
   wire [BLK_W-1:0] rel_blk_rdata;
   wire [3:0] walk_back = rel_blk_rdata[3:0] - {job_gen_reg[walk_job], walk_slot_reg};
   wire walk_still = job_state_reg[walk_job] == JOB_QUEUED;
   wire walk_read = walk_state_reg == WALK_LOOK && quiet && walk_overdue && walk_found;
 
-  assign walk_sp   = walk_sp_reg;
+  assign walk_sp   = `IZS_STREAM(walk_beam_reg, walk_pass_reg);
   assign walk_beam = walk_beam_reg;
   assign walk_pass = walk_pass_reg;
   assign walk_blk  = rel_blk_rdata - {{(BLK_W - 4) {1'b0}}, walk_back};
@@ -239,7 +225,6 @@ module izs_sched_ring #(
   always @(posedge clk) begin
     if (walk_read) begin
       walk_pass_reg <= pick_pass;
-      walk_sp_reg   <= pick_sp;
       walk_slot_reg <= pick_slot;
     end
   end
