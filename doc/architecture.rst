@@ -198,6 +198,12 @@ position. Positions outside the valid range are written as zeros without a
 read. The 32 carry records of a tile are fetched ahead of it and passed to
 the back end in trial order.
 
+sched and its ring keep the state of each (beam, pass) in rows indexed
+{beam, pass}, eight rows a beam, because the six passes are rounded up to a
+power of two. The rows of passes 6 and 7 are never written, and no index
+that the beam and pass fields can hold passes the end of an array. The
+release queue holds one entry per job slot of the six passes.
+
 sched tells the four buffers of a ring apart by the slot m mod 4 and keeps
 bits 3:2 of the block index with every buffer the writer opens and with
 every job slot. A DONE whose block does not match the last open of its
