@@ -65,8 +65,8 @@ module izs_tree1 #(
   localparam PASSES = `IZS_PASSES;
   localparam PASS_W = `IZS_PASS_W;
   localparam BW = $clog2(MAX_BEAMS);
-  localparam BEAM_PASSES = MAX_BEAMS * PASSES;
-  localparam BP_W = PASS_W + BW;  // {pass, beam}, below BEAM_PASSES
+  localparam STREAMS = MAX_BEAMS * `IZS_PASS_ROWS;
+  localparam STREAM_W = BW + PASS_W;
 
   // STEP TABLE
   // Steps run stage by stage with the groups of a stage interleaved, so a stage reads results of
@@ -178,7 +178,7 @@ module izs_tree1 #(
   endfunction
 
   wire [ENTRY_W-1:0] step_table[0:FULL_STEPS+SKIP_STEPS-1];
-  wire [ADDR_W-1:0] pass_base_table[0:PASSES-1];
+  wire [ADDR_W-1:0] pass_base_table[0:`IZS_PASS_ROWS-1];  // rows past the last pass hold 0
 
   genvar gi;
   genvar gs;
@@ -189,8 +189,8 @@ module izs_tree1 #(
     for (gi = 0; gi < SKIP_STEPS; gi = gi + 1) begin : g_skip_step
       assign step_table[FULL_STEPS+gi] = step_entry(1'b1, gi);
     end
-    for (gi = 0; gi < PASSES; gi = gi + 1) begin : g_pass_base
-      localparam integer OFFSET = pass_offset(gi);
+    for (gi = 0; gi < `IZS_PASS_ROWS; gi = gi + 1) begin : g_pass_base
+      localparam integer OFFSET = gi < PASSES ? pass_offset(gi) : 0;
       assign pass_base_table[gi] = OFFSET[ADDR_W-1:0];
     end
   endgenerate
@@ -225,47 +225,99 @@ module izs_tree1 #(
   reg [3:0] tree_tau_reg;
   reg [AGE_W-1:0] tree_age_reg;
   reg [ADDR_W-1:0] tree_base_reg;
-  reg [AGE_W-1:0] age_next_reg[0:BEAM_PASSES-1];
+  reg [AGE_W-1:0] age_next_reg[0:STREAMS-1];
 
-  wire in_close = scr_valid && scr_close;
-  wire in_data = scr_valid && !scr_close;
-  wire in_first = scr_beat == 7'd0;
-  wire in_ready_data = !slot_full_reg[wr_slot_reg] && (!in_first || desc_s_ready);
+  // INPUT REGISTER
+  // Row beats pass a register slice before any logic, because hold repair pads every input path
+  // against the clock tree and leaves too little of the cycle behind the port.
+  localparam IN_W = `IZS_BEAM_W + PASS_W + `IZS_BLK_W + `IZS_POS_W + 7 + 80 + 4 + `IZS_SNR_W +
+      `IZS_LIVE_W;
 
-  assign scr_ready = scr_close ? desc_s_ready : in_ready_data;
+  wire in_valid;
+  wire in_ready;
+  wire [IN_W-1:0] in_bundle;
+  wire [`IZS_BEAM_W-1:0] in_beam;
+  wire [PASS_W-1:0] in_pass;
+  wire [`IZS_BLK_W-1:0] in_blk;
+  wire [`IZS_POS_W-1:0] in_pos;
+  wire [6:0] in_beat;
+  wire [79:0] in_rows;
+  wire in_start;
+  wire in_start_cfg;
+  wire in_close;
+  wire in_close_any;
+  wire [`IZS_SNR_W-1:0] in_snr_thr;
+  wire [`IZS_LIVE_W-1:0] in_live_count;
 
-  wire close_accept = in_close && desc_s_ready;
-  wire data_accept = in_data && in_ready_data;
-  wire first_accept = data_accept && in_first;
-  wire half_accept = data_accept && scr_beat[5:0] == 6'd63;
+  izs_skid #(
+      .WIDTH(IN_W)
+  ) u_in (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(scr_valid),
+      .s_ready(scr_ready),
+      .s_data({
+        scr_beam,
+        scr_pass,
+        scr_blk,
+        scr_pos,
+        scr_beat,
+        scr_rows,
+        scr_start,
+        scr_start_cfg,
+        scr_close,
+        scr_close_any,
+        scr_snr_thr,
+        scr_live_count
+      }),
+      .m_valid(in_valid),
+      .m_ready(in_ready),
+      .m_data(in_bundle)
+  );
 
-  assign desc_s_valid = in_close || (in_data && in_first && !slot_full_reg[wr_slot_reg]);
+  assign {in_beam, in_pass, in_blk, in_pos, in_beat, in_rows, in_start, in_start_cfg, in_close,
+          in_close_any, in_snr_thr, in_live_count} = in_bundle;
+
+  // INPUT SLOT WRITE
+  wire close_valid = in_valid && in_close;
+  wire data_valid = in_valid && !in_close;
+  wire first_beat = in_beat == 7'd0;
+  wire data_ready = !slot_full_reg[wr_slot_reg] && (!first_beat || desc_s_ready);
+
+  assign in_ready = in_close ? desc_s_ready : data_ready;
+
+  wire close_accept = close_valid && desc_s_ready;
+  wire data_accept = data_valid && data_ready;
+  wire first_accept = data_accept && first_beat;
+  wire half_accept = data_accept && in_beat[5:0] == 6'd63;
+
+  assign desc_s_valid = close_valid || (data_valid && first_beat && !slot_full_reg[wr_slot_reg]);
   assign desc_s_data = {
-    scr_close,
-    scr_close_any,
-    scr_beam,
-    scr_pass,
-    scr_blk,
-    scr_pos,
-    scr_start,
-    scr_start_cfg,
-    scr_snr_thr,
-    scr_live_count
+    in_close,
+    in_close_any,
+    in_beam,
+    in_pass,
+    in_blk,
+    in_pos,
+    in_start,
+    in_start_cfg,
+    in_snr_thr,
+    in_live_count
   };
 
   // Tree bookkeeping runs the cycle after beat 0, long before the half completes.
-  wire [  BP_W-1:0] tree_index = {tree_pass_reg, tree_beam_reg[BW-1:0]};
-  wire [  BP_W-1:0] close_index = {scr_pass, scr_beam[BW-1:0]};
-  wire [ AGE_W-1:0] tree_age_now = tree_start_reg ? {AGE_W{1'b0}} : age_next_reg[tree_index];
+  wire [STREAM_W-1:0] tree_index = `IZS_STREAM(tree_beam_reg[BW-1:0], tree_pass_reg);
+  wire [STREAM_W-1:0] close_index = `IZS_STREAM(in_beam[BW-1:0], in_pass);
+  wire [AGE_W-1:0] tree_age_now = tree_start_reg ? {AGE_W{1'b0}} : age_next_reg[tree_index];
   wire [ADDR_W-1:0] pass_base = pass_base_table[tree_pass_reg];
   wire [ADDR_W-1:0] beam_base = {{(ADDR_W - `IZS_BEAM_W) {1'b0}}, tree_beam_reg} * BEAM_WORDS_A;
 
   always @(posedge clk) begin
     if (first_accept) begin
-      tree_beam_reg  <= scr_beam;
-      tree_pass_reg  <= scr_pass;
-      tree_start_reg <= scr_start;
-      tree_tau_reg   <= scr_pos[3:0];
+      tree_beam_reg  <= in_beam;
+      tree_pass_reg  <= in_pass;
+      tree_start_reg <= in_start;
+      tree_tau_reg   <= in_pos[3:0];
     end
     if (tree_info_reg) begin
       tree_age_reg  <= tree_age_now;
@@ -277,7 +329,7 @@ module izs_tree1 #(
   always @(posedge clk) begin
     if (!rst_n) begin
       tree_info_reg <= 1'b0;
-      for (ai = 0; ai < BEAM_PASSES; ai = ai + 1) begin
+      for (ai = 0; ai < STREAMS; ai = ai + 1) begin
         age_next_reg[ai] <= {AGE_W{1'b0}};
       end
     end else begin
@@ -364,12 +416,12 @@ module izs_tree1 #(
   always @(posedge clk) begin
     if (half_accept) begin
       slot_skip_reg[wr_slot_reg] <= tree_pass_reg != {PASS_W{1'b0}};
-      slot_base_reg[wr_slot_reg] <= scr_beat[6] ?
+      slot_base_reg[wr_slot_reg] <= in_beat[6] ?
           tree_base_reg + (tree_pass_reg != {PASS_W{1'b0}} ? SKIP_HALF_A : FULL_HALF_A) :
           tree_base_reg;
       slot_tau_reg[wr_slot_reg] <= tree_tau_reg;
       slot_age_reg[wr_slot_reg] <= tree_age_reg;
-      slot_half_reg[wr_slot_reg] <= scr_beat[6];
+      slot_half_reg[wr_slot_reg] <= in_beat[6];
     end
   end
 
@@ -519,6 +571,41 @@ module izs_tree1 #(
     end
   end
 
+  // BUTTERFLY
+  // The delay-line words are registered before the butterfly, because the read from the banks
+  // spans the die and leaves no time for the adders in the same cycle.
+  reg b_valid_reg;
+  reg b_trial_zero_reg;
+  reg [WORD_W-1:0] b_hist_even_reg;
+  reg [WORD_W-1:0] b_hist_odd_reg;
+  reg [2:0] b_stage_reg;
+  reg [4:0] b_result_index_reg;
+  reg b_half_reg;
+  reg [3:0] b_trial_reg;
+
+  wire [WORD_W-1:0] hist_even;
+  wire [WORD_W-1:0] hist_odd;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= e_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (e_valid_reg) begin
+      b_trial_zero_reg   <= e_trial_zero_reg;
+      b_hist_even_reg    <= hist_even;
+      b_hist_odd_reg     <= hist_odd;
+      b_stage_reg        <= e_stage_reg;
+      b_result_index_reg <= e_result_index_reg;
+      b_half_reg         <= e_half_reg;
+      b_trial_reg        <= e_trial_reg;
+    end
+  end
+
   // WRITE BACK
   reg w_valid_reg;
   reg [2:0] w_stage_reg;
@@ -530,16 +617,16 @@ module izs_tree1 #(
     if (!rst_n) begin
       w_valid_reg <= 1'b0;
     end else begin
-      w_valid_reg <= e_valid_reg;
+      w_valid_reg <= b_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (e_valid_reg) begin
-      w_stage_reg        <= e_stage_reg;
-      w_result_index_reg <= e_result_index_reg;
-      w_half_reg         <= e_half_reg;
-      w_trial_reg        <= e_trial_reg;
+    if (b_valid_reg) begin
+      w_stage_reg        <= b_stage_reg;
+      w_result_index_reg <= b_result_index_reg;
+      w_half_reg         <= b_half_reg;
+      w_trial_reg        <= b_trial_reg;
     end
   end
 
@@ -574,8 +661,8 @@ module izs_tree1 #(
       bank_rdata[{e_parity_reg, 1'b0}];
   wire [WORD_W-1:0] odd_word = e_even_bank_reg ? bank_rdata[{e_parity_reg, 1'b0}] :
       bank_rdata[{e_parity_reg, 1'b1}];
-  wire [WORD_W-1:0] hist_even = even_word & {WORD_W{e_even_ok_reg}};
-  wire [WORD_W-1:0] hist_odd = odd_word & {WORD_W{e_odd_ok_reg}};
+  assign hist_even = even_word & {WORD_W{e_even_ok_reg}};
+  assign hist_odd  = odd_word & {WORD_W{e_odd_ok_reg}};
 
   // LANES
   wire [LANES*OUT_W-1:0] even_out;
@@ -591,7 +678,7 @@ module izs_tree1 #(
       wire [79:0] slot_beat[0:1];
 
       for (gs = 0; gs < 2; gs = gs + 1) begin : g_slot
-        wire write = data_accept && wr_slot_reg == gs[0] && scr_beat[5:2] == gi[3:0];
+        wire write = data_accept && wr_slot_reg == gs[0] && in_beat[5:2] == gi[3:0];
         wire read = rows_read && q1_slot_reg == gs[0];
 
         izs_ram_sp #(
@@ -601,8 +688,8 @@ module izs_tree1 #(
             .clk(clk),
             .en(write || read),
             .we(write),
-            .addr(write ? scr_beat[1:0] : q1_group[3:2]),
-            .wdata(scr_rows),
+            .addr(write ? in_beat[1:0] : q1_group[3:2]),
+            .wdata(in_rows),
             .rdata(slot_beat[gs])
         );
       end
@@ -623,9 +710,10 @@ module izs_tree1 #(
           .issue_row_up(row_pair[19:10]),
           .up_value(up_word[gi*VALUE_W+:VALUE_W]),
           .exec_valid(e_valid_reg),
-          .exec_trial_zero(e_trial_zero_reg),
-          .exec_hist_even(hist_even[gi*VALUE_W+:VALUE_W]),
-          .exec_hist_odd(hist_odd[gi*VALUE_W+:VALUE_W]),
+          .add_valid(b_valid_reg),
+          .add_trial_zero(b_trial_zero_reg),
+          .add_hist_even(b_hist_even_reg[gi*VALUE_W+:VALUE_W]),
+          .add_hist_odd(b_hist_odd_reg[gi*VALUE_W+:VALUE_W]),
           .write_valid(w_valid_reg),
           .write_stage(w_stage_reg),
           .write_index(w_result_index_reg),
@@ -735,9 +823,13 @@ module izs_tree1 #(
     head_live
   };
   wire [OUT_PAYLOAD_W-1:0] out_data;
+  wire [1:0] out_level;
 
-  izs_skid #(
-      .WIDTH(OUT_PAYLOAD_W)
+  // A two-entry queue rather than a skid slice, so t1_ready moves only its pointers and not the
+  // enables of every payload bit.
+  izs_fifo #(
+      .WIDTH(OUT_PAYLOAD_W),
+      .DEPTH(2)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
@@ -746,7 +838,8 @@ module izs_tree1 #(
       .s_data(fmt_data),
       .m_valid(t1_valid),
       .m_ready(t1_ready),
-      .m_data(out_data)
+      .m_data(out_data),
+      .level(out_level)
   );
 
   assign {t1_beam, t1_pass, t1_blk, t1_pos, t1_trial, t1_half, t1_data, t1_last, t1_start,
@@ -754,7 +847,7 @@ module izs_tree1 #(
 
   assign busy_tree1 = i_valid_reg;
 
-  wire unused_inputs = &{1'b0, scr_last, scr_live, pair_s_ready, pair_level, desc_level};
+  wire unused_inputs = &{1'b0, scr_last, scr_live, pair_s_ready, pair_level, desc_level, out_level};
 
   // STATUS
   reg t1_idle_reg;
@@ -763,7 +856,7 @@ module izs_tree1 #(
     if (!rst_n) begin
       t1_idle_reg <= 1'b1;
     end else begin
-      t1_idle_reg <= !desc_m_valid && !t1_valid;
+      t1_idle_reg <= !in_valid && !desc_m_valid && !t1_valid;
     end
   end
 

@@ -15,10 +15,13 @@ module izs_tree1_lane #(
     output wire [VALUE_W-1:0] up_value,
 
     // EXECUTE
-    input wire               exec_valid,
-    input wire               exec_trial_zero,
-    input wire [VALUE_W-1:0] exec_hist_even,
-    input wire [VALUE_W-1:0] exec_hist_odd,
+    input wire exec_valid,
+
+    // BUTTERFLY
+    input wire               add_valid,
+    input wire               add_trial_zero,
+    input wire [VALUE_W-1:0] add_hist_even,
+    input wire [VALUE_W-1:0] add_hist_odd,
 
     // WRITE BACK
     input  wire             write_valid,
@@ -35,6 +38,8 @@ module izs_tree1_lane #(
   reg [B_W-1:0] b_mem[0:31];
   reg [VALUE_W-1:0] lo_reg;
   reg [VALUE_W-1:0] up_reg;
+  reg [VALUE_W-1:0] add_lo_reg;
+  reg [VALUE_W-1:0] add_up_reg;
   reg [OUT_W-1:0] even_reg;
   reg [OUT_W-1:0] odd_reg;
 
@@ -68,13 +73,22 @@ module izs_tree1_lane #(
 
   assign up_value = up_reg;
 
-  // BUTTERFLY
-  wire [VALUE_W-1:0] upper_even = exec_trial_zero ? up_reg : exec_hist_even;
-
+  // OPERAND HOLD
+  // The operands wait here while the delay-line words are read and registered.
   always @(posedge clk) begin
     if (exec_valid) begin
-      even_reg <= {1'b0, lo_reg} + {1'b0, upper_even};
-      odd_reg  <= {1'b0, lo_reg} + {1'b0, exec_hist_odd};
+      add_lo_reg <= lo_reg;
+      add_up_reg <= up_reg;
+    end
+  end
+
+  // BUTTERFLY
+  wire [VALUE_W-1:0] upper_even = add_trial_zero ? add_up_reg : add_hist_even;
+
+  always @(posedge clk) begin
+    if (add_valid) begin
+      even_reg <= {1'b0, add_lo_reg} + {1'b0, upper_even};
+      odd_reg  <= {1'b0, add_lo_reg} + {1'b0, add_hist_odd};
     end
   end
 
