@@ -82,6 +82,69 @@ module izs_scrunch #(
   reg [2:0] state_reg;
   reg [STEP_W-1:0] step_reg;  // pass walk of a close or a shut check
 
+  // INPUT REGISTER
+  // Row beats pass a register slice before any logic, because hold repair pads every input path
+  // against the clock tree and leaves too little of the cycle behind the port. RUN is delayed by
+  // the same cycle, so it keeps its place among the beats.
+  localparam IN_W = `IZS_BEAM_W + SUM_W + 7 + 80 + 8 + 3 * PASSES + 1 + PASSES + `IZS_SNR_W + DEC +
+      `IZS_LIVE_W;
+
+  wire in_valid;
+  wire in_ready;
+  wire [IN_W-1:0] in_bundle;
+  wire [`IZS_BEAM_W-1:0] in_beam;
+  wire [SUM_W-1:0] in_sample;
+  wire [6:0] in_beat;
+  wire [79:0] in_rows;
+  wire [7:0] in_live;
+  wire [PASSES-1:0] in_start;
+  wire [PASSES-1:0] in_start_cfg;
+  wire in_close;
+  wire [PASSES-1:0] in_close_pass;
+  wire [`IZS_SNR_W-1:0] in_snr_thr;
+  wire [PASSES-1:0] in_pass_en;
+  wire [DEC:1] in_dec_sum;
+  wire [`IZS_LIVE_W-1:0] in_live_count;
+  reg run_req_reg;
+
+  izs_skid #(
+      .WIDTH(IN_W)
+  ) u_in (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(ing_valid),
+      .s_ready(ing_ready),
+      .s_data({
+        ing_beam,
+        ing_sample[SUM_W-1:0],
+        ing_beat,
+        ing_rows,
+        ing_live,
+        ing_start,
+        ing_start_cfg,
+        ing_close,
+        ing_close_pass,
+        ing_snr_thr,
+        ing_pass_en,
+        ing_dec_sum,
+        ing_live_count
+      }),
+      .m_valid(in_valid),
+      .m_ready(in_ready),
+      .m_data(in_bundle)
+  );
+
+  assign {in_beam, in_sample, in_beat, in_rows, in_live, in_start, in_start_cfg, in_close,
+          in_close_pass, in_snr_thr, in_pass_en, in_dec_sum, in_live_count} = in_bundle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_req_reg <= 1'b0;
+    end else begin
+      run_req_reg <= cfg_run_req;
+    end
+  end
+
   // One-hot mask of a pass, and the flag of a pass in a per-pass vector. Pass fields reach past
   // the last pass, so these selects read zero there.
   function [PASSES-1:0] pass_mask;
@@ -141,25 +204,25 @@ module izs_scrunch #(
   reg [PASSES-1:0] close_pass_reg;
 
   wire replay_last;
-  wire head_take = ing_valid && (state_reg == ST_IDLE || replay_last);
-  wire [`IZS_POS_W-1:0] top_phase = izs_sample_phase(ing_beam, TOP_PASS);
-  wire [DEC-1:0] offset_in = ing_sample[DEC-1:0] - top_phase[DEC-1:0];
+  wire head_take = in_valid && (state_reg == ST_IDLE || replay_last);
+  wire [`IZS_POS_W-1:0] top_phase = izs_sample_phase(in_beam, TOP_PASS);
+  wire [DEC-1:0] offset_in = in_sample[DEC-1:0] - top_phase[DEC-1:0];
 
   integer cp;
   always @(posedge clk) begin
     if (head_take) begin
-      beam_reg       <= ing_beam[BEAM_BITS-1:0];
-      sample_reg     <= ing_sample[SUM_W-1:0];
+      beam_reg       <= in_beam[BEAM_BITS-1:0];
+      sample_reg     <= in_sample;
       offset_reg     <= offset_in;
-      start_in_reg   <= ing_start;
-      kind_in_reg    <= ing_start & ~ing_start_cfg;
-      pass_en_reg    <= ing_pass_en;
-      dec_sum_reg    <= ing_dec_sum;
-      snr_reg        <= ing_snr_thr;
-      live_count_reg <= ing_live_count;
-      close_pass_reg <= ing_close_pass;
+      start_in_reg   <= in_start;
+      kind_in_reg    <= in_start & ~in_start_cfg;
+      pass_en_reg    <= in_pass_en;
+      dec_sum_reg    <= in_dec_sum;
+      snr_reg        <= in_snr_thr;
+      live_count_reg <= in_live_count;
+      close_pass_reg <= in_close_pass;
       for (cp = 0; cp < PASSES; cp = cp + 1) begin
-        bias_reg[cp] <= mark_bias(ing_beam, cp[PASS_W-1:0]);
+        bias_reg[cp] <= mark_bias(in_beam, cp[PASS_W-1:0]);
       end
     end
   end
@@ -293,9 +356,9 @@ module izs_scrunch #(
   reg close_read_reg;
 
   wire stream_ready = state_reg == ST_STREAM && (!send_reg[0] || out_s_ready);
-  wire stream_take = stream_ready && ing_valid;
+  wire stream_take = stream_ready && in_valid;
   wire close_take = state_reg == ST_CLOSE_END;
-  assign ing_ready = stream_ready || close_take;
+  assign in_ready = stream_ready || close_take;
 
   // DECIMATION STAGES
   // Stage p pairs pass-(p-1) samples into pass-p samples two cycles after they arrive. Each stage
@@ -313,11 +376,11 @@ module izs_scrunch #(
   wire replay_issue;
 
   assign stage_valid[0]  = stream_take;
-  assign stage_beat[0]   = ing_beat;
+  assign stage_beat[0]   = in_beat;
   assign stage_beam[0]   = beam_reg;
   assign stage_offset[0] = offset_reg;
   assign stage_sum[0]    = dec_sum_reg;
-  assign stage_rows[0]   = ing_rows;
+  assign stage_rows[0]   = in_rows;
 
   genvar gp;
   generate
@@ -365,8 +428,8 @@ module izs_scrunch #(
       .clk(clk),
       .en(stream_take || replay_issue),
       .we(stream_take),
-      .addr(stream_take ? ing_beat : beat_reg),
-      .wdata(ing_live),
+      .addr(stream_take ? in_beat : beat_reg),
+      .wdata(in_live),
       .rdata(live_rdata)
   );
 
@@ -412,12 +475,12 @@ module izs_scrunch #(
 
   izs_ram_sp #(
       .WIDTH(MARK_W),
-      .DEPTH(MAX_BEAMS << PASS_W)
+      .DEPTH(MAX_BEAMS * `IZS_PASS_ROWS)
   ) u_mark (
       .clk(clk),
       .en(mark_write || mark_read || check_read),
       .we(mark_write),
-      .addr(mark_write ? {beam_reg, table_pass_reg} : {beam_reg, step_pass}),
+      .addr(mark_write ? `IZS_STREAM(beam_reg, table_pass_reg) : `IZS_STREAM(beam_reg, step_pass)),
       .wdata(table_mark),
       .rdata(mark_rdata)
   );
@@ -476,7 +539,7 @@ module izs_scrunch #(
       case (state_reg)
         ST_IDLE: begin
           if (head_take) begin
-            state_reg <= ing_close ? ST_CLOSE : ST_SETUP;
+            state_reg <= in_close ? ST_CLOSE : ST_SETUP;
             step_reg <= {STEP_W{1'b0}};
             close_read_reg <= 1'b0;
           end
@@ -521,7 +584,7 @@ module izs_scrunch #(
             end
           end
           if (replay_last) begin
-            state_reg <= !ing_valid ? ST_IDLE : ing_close ? ST_CLOSE : ST_SETUP;
+            state_reg <= !in_valid ? ST_IDLE : in_close ? ST_CLOSE : ST_SETUP;
             step_reg <= {STEP_W{1'b0}};
             close_read_reg <= 1'b0;
           end
@@ -584,7 +647,7 @@ module izs_scrunch #(
   // RUN clears every shut flag, because block numbers start again and an old one could match.
   integer si;
   always @(posedge clk) begin
-    if (!rst_n || cfg_run_req) begin
+    if (!rst_n || run_req_reg) begin
       for (si = 0; si < MAX_BEAMS; si = si + 1) begin
         shut_reg[si] <= {PASSES{1'b0}};
       end
@@ -638,10 +701,10 @@ module izs_scrunch #(
         {{(`IZS_BEAM_W - BEAM_BITS) {1'b0}}, out_beam_reg},
         {PASS_W{1'b0}},
         mark_reg[0],
-        ing_beat,
-        ing_beat == 7'd127,
-        ing_rows,
-        ing_live,
+        in_beat,
+        in_beat == 7'd127,
+        in_rows,
+        in_live,
         out_start_reg[0],
         out_start_cfg_reg[0],
         1'b0,
@@ -680,8 +743,8 @@ module izs_scrunch #(
     if (!rst_n) begin
       scr_idle_reg <= 1'b1;
     end else begin
-      scr_idle_reg <= state_reg == ST_IDLE && stage_busy == {DEC{1'b0}} && !replay_push_reg &&
-          out_level == {LEVEL_W{1'b0}};
+      scr_idle_reg <= !in_valid && state_reg == ST_IDLE && stage_busy == {DEC{1'b0}} &&
+          !replay_push_reg && out_level == {LEVEL_W{1'b0}};
     end
   end
 
