@@ -38,8 +38,19 @@ module izs_tree1_chk (
     input logic [ 10:0] t1_live_count,
     input logic         issue_valid,
     input logic         issue_parity,
+    input logic [  2:0] issue_stage,
+    input logic [  4:0] issue_lo_index,
+    input logic [  4:0] issue_up_index,
     input logic         exec_valid,
-    input logic         exec_parity
+    input logic         exec_parity,
+    input logic [  2:0] exec_stage,
+    input logic [  4:0] exec_result_index,
+    input logic         add_valid,
+    input logic [  2:0] add_stage,
+    input logic [  4:0] add_result_index,
+    input logic         write_valid,
+    input logic [  2:0] write_stage,
+    input logic [  4:0] write_result_index
 );
 
   wire scr_fire = scr_valid && scr_ready;
@@ -83,6 +94,34 @@ module izs_tree1_chk (
   else begin
     izs_check_pkg::failures++;
     $error("%m: delay-line read and write in one bank group");
+  end
+
+  // STAGE RESULTS
+  // A step reads the results of the stage before from the lane register files at issue, so no
+  // step still in execute, butterfly or write-back may write an entry that it reads. Stages 1 and
+  // 3 write the file that stages 2 and 4 read, and stages 2 and 4 the one that 3 and 5 read.
+  function automatic logic pending_write(logic valid, logic [2:0] stage, logic [4:0] index,
+                                         logic [2:0] read_stage, logic [4:0] read_index);
+    pending_write = valid && stage != 3'd5 && stage[0] != read_stage[0] &&
+        index[4:1] == read_index[4:1];
+  endfunction
+
+  function automatic logic read_blocked(logic [4:0] read_index);
+    read_blocked = pending_write(exec_valid, exec_stage, exec_result_index, issue_stage,
+                                 read_index) ||
+        pending_write(add_valid, add_stage, add_result_index, issue_stage, read_index) ||
+        pending_write(write_valid, write_stage, write_result_index, issue_stage, read_index);
+  endfunction
+
+  logic result_pending;
+  always_comb result_pending = read_blocked(issue_lo_index) || read_blocked(issue_up_index);
+
+  assert_result_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_stage != 3'd1 |-> !result_pending)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: stage-%0d step reads a result that is not yet written", $sampled(issue_stage));
   end
 
   // INPUT BEATS
@@ -291,6 +330,17 @@ bind izs_tree1 izs_tree1_chk u_izs_tree1_chk (
     .t1_live_count(t1_live_count),
     .issue_valid(i_valid_reg),
     .issue_parity(i_parity_reg),
+    .issue_stage(i_stage_reg),
+    .issue_lo_index(i_lo_index_reg),
+    .issue_up_index(i_up_index_reg),
     .exec_valid(e_valid_reg),
-    .exec_parity(e_parity_reg)
+    .exec_parity(e_parity_reg),
+    .exec_stage(e_stage_reg),
+    .exec_result_index(e_result_index_reg),
+    .add_valid(b_valid_reg),
+    .add_stage(b_stage_reg),
+    .add_result_index(b_result_index_reg),
+    .write_valid(w_valid_reg),
+    .write_stage(w_stage_reg),
+    .write_result_index(w_result_index_reg)
 );
