@@ -164,12 +164,28 @@ the second, so the carry across blocks needs no logic of its own. With all
 six passes a spectrum takes about 251 cycles in scrunch, one output beat
 per cycle (``scrunch_rate``).
 
+Row beats enter scrunch and tree1 through a full-rate register slice
+(``izs_skid``), and scrunch delays RUN by the same cycle. Hold repair pads
+every input path against a clock tree that reaches the registers 500 to
+900 ps after the port, and the padding costs its full delay at the slow
+corner, so only a register may sit behind a port. The slice adds
+one cycle of latency to each unit and costs no throughput.
+
 tree1 computes the first five stages inside each subband. In passes 1 to 5
 only subband trials 16 to 31 are wanted, and the butterflies feeding only
 lower trials are skipped, which cuts a tree from 160 to 96 cycles. The
 skip is needed to meet the budget. A data start empties the delay lines of
 its (beam, pass) through first-use flags held in flops, because RAM
 contents are never cleared.
+
+A butterfly step passes lookup, issue, read, butterfly and write-back
+stages. The delay-line words are registered between the read and the
+butterfly, because the macro rows of a bank spread over the die and their
+read leaves no time for the adders. Results are written back three cycles
+after their issue, and the step order issues a step at least four steps
+after the steps whose results it reads (four in passes 1 to 5, eight in
+pass 0). Subband trials leave through a two-entry queue, so ``t1_ready``
+moves only its pointers and not the enables of the payload.
 
 wdma packs 8 samples of every trial of a (beam, pass) into one 512-byte
 burst. Groups are phased by b mod 8 and run on across block ends, so only
