@@ -164,12 +164,16 @@ the second, so the carry across blocks needs no logic of its own. With all
 six passes a spectrum takes about 251 cycles in scrunch, one output beat
 per cycle (``scrunch_rate``).
 
-Row beats enter scrunch and tree1 through a full-rate register slice
-(``izs_skid``), and scrunch delays RUN by the same cycle. Hold repair pads
+Row beats enter scrunch and tree1 through a full-rate register slice, and
+scrunch delays RUN by the same cycle. Hold repair pads
 every input path against a clock tree that reaches the registers 500 to
 900 ps after the port, and the padding costs its full delay at the slow
 corner, so only a register may sit behind a port. The slice adds
-one cycle of latency to each unit and costs no throughput.
+one cycle of latency to each unit and costs no throughput. In tree1 the
+slice is written out so that its data registers load on internal state
+alone. Behind ``izs_skid`` the valid input also enabled every data
+register, and the hold padding of the data inputs then lay on the path of
+the valid as well.
 
 tree1 computes the first five stages inside each subband. In passes 1 to 5
 only subband trials 16 to 31 are wanted, and the butterflies feeding only

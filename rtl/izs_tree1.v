@@ -229,13 +229,13 @@ module izs_tree1 #(
 
   // INPUT REGISTER
   // Row beats pass a register slice before any logic, because hold repair pads every input path
-  // against the clock tree and leaves too little of the cycle behind the port.
+  // against the clock tree and leaves too little of the cycle behind the port. The data registers
+  // load on internal state alone, so scr_valid reaches only the two valid flops and shares no
+  // hold padding with the data inputs.
   localparam IN_W = `IZS_BEAM_W + PASS_W + `IZS_BLK_W + `IZS_POS_W + 7 + 80 + 4 + `IZS_SNR_W +
       `IZS_LIVE_W;
 
-  wire in_valid;
   wire in_ready;
-  wire [IN_W-1:0] in_bundle;
   wire [`IZS_BEAM_W-1:0] in_beam;
   wire [PASS_W-1:0] in_pass;
   wire [`IZS_BLK_W-1:0] in_blk;
@@ -249,34 +249,55 @@ module izs_tree1 #(
   wire [`IZS_SNR_W-1:0] in_snr_thr;
   wire [`IZS_LIVE_W-1:0] in_live_count;
 
-  izs_skid #(
-      .WIDTH(IN_W)
-  ) u_in (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(scr_valid),
-      .s_ready(scr_ready),
-      .s_data({
-        scr_beam,
-        scr_pass,
-        scr_blk,
-        scr_pos,
-        scr_beat,
-        scr_rows,
-        scr_start,
-        scr_start_cfg,
-        scr_close,
-        scr_close_any,
-        scr_snr_thr,
-        scr_live_count
-      }),
-      .m_valid(in_valid),
-      .m_ready(in_ready),
-      .m_data(in_bundle)
-  );
+  reg in_valid_reg;
+  reg [IN_W-1:0] in_bundle_reg;
+  reg spare_valid_reg;
+  reg [IN_W-1:0] spare_bundle_reg;
+
+  wire [IN_W-1:0] scr_bundle = {
+    scr_beam,
+    scr_pass,
+    scr_blk,
+    scr_pos,
+    scr_beat,
+    scr_rows,
+    scr_start,
+    scr_start_cfg,
+    scr_close,
+    scr_close_any,
+    scr_snr_thr,
+    scr_live_count
+  };
+  wire in_load = !in_valid_reg || in_ready;
+  wire spare_load = in_valid_reg && !in_ready && !spare_valid_reg;
+
+  assign scr_ready = !spare_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 1'b0;
+      spare_valid_reg <= 1'b0;
+    end else if (in_load) begin
+      in_valid_reg <= spare_valid_reg || scr_valid;
+      spare_valid_reg <= 1'b0;
+    end else if (!spare_valid_reg) begin
+      spare_valid_reg <= scr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_load) begin
+      in_bundle_reg <= spare_valid_reg ? spare_bundle_reg : scr_bundle;
+    end
+    if (spare_load) begin
+      spare_bundle_reg <= scr_bundle;
+    end
+  end
+
+  wire in_valid = in_valid_reg;
 
   assign {in_beam, in_pass, in_blk, in_pos, in_beat, in_rows, in_start, in_start_cfg, in_close,
-          in_close_any, in_snr_thr, in_live_count} = in_bundle;
+          in_close_any, in_snr_thr, in_live_count} = in_bundle_reg;
 
   // INPUT SLOT WRITE
   wire close_valid = in_valid && in_close;

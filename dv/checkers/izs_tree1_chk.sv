@@ -36,6 +36,9 @@ module izs_tree1_chk (
     input logic         t1_close_any,
     input logic [ 15:0] t1_snr_thr,
     input logic [ 10:0] t1_live_count,
+    input logic         in_valid,
+    input logic         in_ready,
+    input logic [168:0] in_bundle,
     input logic         issue_valid,
     input logic         issue_parity,
     input logic [  2:0] issue_stage,
@@ -77,6 +80,54 @@ module izs_tree1_chk (
   else begin
     izs_check_pkg::failures++;
     $error("%m: output beat changed while stalled");
+  end
+
+  // INPUT REGISTER
+  // The slice holds at most two beats and hands them on unchanged and in order.
+  wire [168:0] scr_bundle = {
+    scr_beam,
+    scr_pass,
+    scr_blk,
+    scr_pos,
+    scr_beat,
+    scr_rows,
+    scr_start,
+    scr_start_cfg,
+    scr_close,
+    scr_close_any,
+    scr_snr_thr,
+    scr_live_count
+  };
+  logic [168:0] slice_queue[$];
+
+  izs_skid_chk #(
+      .WIDTH(169)
+  ) u_slice_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(scr_valid),
+      .s_ready(scr_ready),
+      .s_data(scr_bundle),
+      .m_valid(in_valid),
+      .m_ready(in_ready),
+      .m_data(in_bundle)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slice_queue.delete();
+    end else begin
+      if (in_valid && in_ready) void'(slice_queue.pop_front());
+      if (scr_fire) slice_queue.push_back(scr_bundle);
+    end
+  end
+
+  assert_slice_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid |-> slice_queue.size() != 0 && in_bundle == slice_queue[0])
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: row beat left the input register out of order or changed");
   end
 
   // PASS RANGE
@@ -328,6 +379,9 @@ bind izs_tree1 izs_tree1_chk u_izs_tree1_chk (
     .t1_close_any(t1_close_any),
     .t1_snr_thr(t1_snr_thr),
     .t1_live_count(t1_live_count),
+    .in_valid(in_valid_reg),
+    .in_ready(in_ready),
+    .in_bundle(in_bundle_reg),
     .issue_valid(i_valid_reg),
     .issue_parity(i_parity_reg),
     .issue_stage(i_stage_reg),
