@@ -36,10 +36,24 @@ module izs_tree1_chk (
     input logic         t1_close_any,
     input logic [ 15:0] t1_snr_thr,
     input logic [ 10:0] t1_live_count,
+    input logic         in_valid,
+    input logic         in_ready,
+    input logic [168:0] in_bundle,
     input logic         issue_valid,
     input logic         issue_parity,
+    input logic [  2:0] issue_stage,
+    input logic [  4:0] issue_lo_index,
+    input logic [  4:0] issue_up_index,
     input logic         exec_valid,
-    input logic         exec_parity
+    input logic         exec_parity,
+    input logic [  2:0] exec_stage,
+    input logic [  4:0] exec_result_index,
+    input logic         add_valid,
+    input logic [  2:0] add_stage,
+    input logic [  4:0] add_result_index,
+    input logic         write_valid,
+    input logic [  2:0] write_stage,
+    input logic [  4:0] write_result_index
 );
 
   wire scr_fire = scr_valid && scr_ready;
@@ -68,6 +82,54 @@ module izs_tree1_chk (
     $error("%m: output beat changed while stalled");
   end
 
+  // INPUT REGISTER
+  // The slice holds at most two beats and hands them on unchanged and in order.
+  wire [168:0] scr_bundle = {
+    scr_beam,
+    scr_pass,
+    scr_blk,
+    scr_pos,
+    scr_beat,
+    scr_rows,
+    scr_start,
+    scr_start_cfg,
+    scr_close,
+    scr_close_any,
+    scr_snr_thr,
+    scr_live_count
+  };
+  logic [168:0] slice_queue[$];
+
+  izs_skid_chk #(
+      .WIDTH(169)
+  ) u_slice_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(scr_valid),
+      .s_ready(scr_ready),
+      .s_data(scr_bundle),
+      .m_valid(in_valid),
+      .m_ready(in_ready),
+      .m_data(in_bundle)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slice_queue.delete();
+    end else begin
+      if (in_valid && in_ready) void'(slice_queue.pop_front());
+      if (scr_fire) slice_queue.push_back(scr_bundle);
+    end
+  end
+
+  assert_slice_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid |-> slice_queue.size() != 0 && in_bundle == slice_queue[0])
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: row beat left the input register out of order or changed");
+  end
+
   // PASS RANGE
   assert_pass_range :
   assert property (@(posedge clk) disable iff (!rst_n) scr_valid |-> scr_pass < 3'(`IZS_PASSES))
@@ -83,6 +145,34 @@ module izs_tree1_chk (
   else begin
     izs_check_pkg::failures++;
     $error("%m: delay-line read and write in one bank group");
+  end
+
+  // STAGE RESULTS
+  // A step reads the results of the stage before from the lane register files at issue, so no
+  // step still in execute, butterfly or write-back may write an entry that it reads. Stages 1 and
+  // 3 write the file that stages 2 and 4 read, and stages 2 and 4 the one that 3 and 5 read.
+  function automatic logic pending_write(logic valid, logic [2:0] stage, logic [4:0] index,
+                                         logic [2:0] read_stage, logic [4:0] read_index);
+    pending_write = valid && stage != 3'd5 && stage[0] != read_stage[0] &&
+        index[4:1] == read_index[4:1];
+  endfunction
+
+  function automatic logic read_blocked(logic [4:0] read_index);
+    read_blocked = pending_write(exec_valid, exec_stage, exec_result_index, issue_stage,
+                                 read_index) ||
+        pending_write(add_valid, add_stage, add_result_index, issue_stage, read_index) ||
+        pending_write(write_valid, write_stage, write_result_index, issue_stage, read_index);
+  endfunction
+
+  logic result_pending;
+  always_comb result_pending = read_blocked(issue_lo_index) || read_blocked(issue_up_index);
+
+  assert_result_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_stage != 3'd1 |-> !result_pending)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: stage-%0d step reads a result that is not yet written", $sampled(issue_stage));
   end
 
   // INPUT BEATS
@@ -289,8 +379,22 @@ bind izs_tree1 izs_tree1_chk u_izs_tree1_chk (
     .t1_close_any(t1_close_any),
     .t1_snr_thr(t1_snr_thr),
     .t1_live_count(t1_live_count),
+    .in_valid(in_valid_reg),
+    .in_ready(in_ready),
+    .in_bundle(in_bundle_reg),
     .issue_valid(i_valid_reg),
     .issue_parity(i_parity_reg),
+    .issue_stage(i_stage_reg),
+    .issue_lo_index(i_lo_index_reg),
+    .issue_up_index(i_up_index_reg),
     .exec_valid(e_valid_reg),
-    .exec_parity(e_parity_reg)
+    .exec_parity(e_parity_reg),
+    .exec_stage(e_stage_reg),
+    .exec_result_index(e_result_index_reg),
+    .add_valid(b_valid_reg),
+    .add_stage(b_stage_reg),
+    .add_result_index(b_result_index_reg),
+    .write_valid(w_valid_reg),
+    .write_stage(w_stage_reg),
+    .write_result_index(w_result_index_reg)
 );
