@@ -154,27 +154,66 @@ module izs_detrend #(
   wire                   job_end;
   reg                    end_pend_reg;  // job end owed to the writer
 
-  // Every descriptor passes on to the candidate unit; only a job with live rows waits for tiles.
-  assign dt_jd_valid = jd_valid && !job_active_reg && !end_pend_reg && state_reg == ST_IDLE;
-  wire jd_take = dt_jd_valid && dt_jd_ready;
+  // NEXT JOB
+  // The next descriptor is taken while a job runs, so that the scheduler sends its tiles to the
+  // fetcher early. It waits here and starts once the job before has ended.
+  reg                    next_valid_reg;
+  reg  [ `IZS_TAG_W-1:0] next_tag_reg;
+  reg  [`IZS_BEAM_W-1:0] next_beam_reg;
+  reg  [`IZS_PASS_W-1:0] next_pass_reg;
+  reg  [ `IZS_BLK_W-1:0] next_blk_reg;
+  reg  [ `IZS_SNR_W-1:0] next_snr_thr_reg;
+  reg  [`IZS_LIVE_W-1:0] next_live_count_reg;
+  reg                    next_any_live_reg;
+  reg  [            7:0] next_flags_reg;
+  reg  [`IZS_TPOS_W-1:0] next_vstart_reg;
+  reg  [`IZS_TPOS_W-1:0] next_vend_reg;
 
-  assign jd_ready = jd_take;
-  assign dt_jd_tag = jd_tag;
-  assign dt_jd_beam = jd_beam;
-  assign dt_jd_pass = jd_pass;
-  assign dt_jd_blk = jd_blk;
-  assign dt_jd_live_count = jd_live_count;
-  assign dt_jd_any_live = jd_any_live;
-  assign dt_jd_flags = jd_flags;
+  assign jd_ready = !next_valid_reg && rst_n;
+  wire next_load = jd_valid && jd_ready;
+
+  // Every descriptor passes on to the candidate unit; only a job with live rows waits for tiles.
+  assign dt_jd_valid = next_valid_reg && !job_active_reg && !end_pend_reg && state_reg == ST_IDLE;
+  wire job_start = dt_jd_valid && dt_jd_ready;
+
+  assign dt_jd_tag = next_tag_reg;
+  assign dt_jd_beam = next_beam_reg;
+  assign dt_jd_pass = next_pass_reg;
+  assign dt_jd_blk = next_blk_reg;
+  assign dt_jd_live_count = next_live_count_reg;
+  assign dt_jd_any_live = next_any_live_reg;
+  assign dt_jd_flags = next_flags_reg;
 
   wire unused_jd = ^{jd_first_tile};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_valid_reg <= 1'b0;
+    end else if (next_load) begin
+      next_valid_reg <= 1'b1;
+    end else if (job_start) begin
+      next_valid_reg <= 1'b0;
+    end
+    if (next_load) begin
+      next_tag_reg        <= jd_tag;
+      next_beam_reg       <= jd_beam;
+      next_pass_reg       <= jd_pass;
+      next_blk_reg        <= jd_blk;
+      next_snr_thr_reg    <= jd_snr_thr;
+      next_live_count_reg <= jd_live_count;
+      next_any_live_reg   <= jd_any_live;
+      next_flags_reg      <= jd_flags;
+      next_vstart_reg     <= jd_vstart;
+      next_vend_reg       <= jd_vend;
+    end
+  end
 
   wire head_first = l2_valid && l2_first;
   wire head_same_job = job_active_reg && l2_tag == job_tag_reg;
   wire tile_end = l2_valid && l2_ready && l2_last && l2_round == 2'd3;
 
-  wire [`IZS_ADDR_W-1:0] jd_region = CARRY_OFFSET |
-      ({{(`IZS_ADDR_W - `IZS_BEAM_W) {1'b0}}, jd_beam} << `IZS_CARRY_BEAM_SHIFT);
+  wire [`IZS_ADDR_W-1:0] next_region = CARRY_OFFSET |
+      ({{(`IZS_ADDR_W - `IZS_BEAM_W) {1'b0}}, next_beam_reg} << `IZS_CARRY_BEAM_SHIFT);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -182,8 +221,8 @@ module izs_detrend #(
       job_first_reg  <= 1'b0;
       job_tiles_reg  <= 6'd0;
     end else begin
-      if (jd_take) begin
-        job_active_reg <= jd_any_live;
+      if (job_start) begin
+        job_active_reg <= next_any_live_reg;
         job_first_reg  <= 1'b1;
         job_tiles_reg  <= 6'd0;
       end else begin
@@ -198,13 +237,13 @@ module izs_detrend #(
         end
       end
     end
-    if (jd_take) begin
-      job_tag_reg     <= jd_tag;
-      job_snr_thr_reg <= jd_snr_thr;
-      job_vstart_reg  <= jd_vstart;
-      job_vend_reg    <= jd_vend;
-      job_base_reg    <= cfg_mem_base + jd_region;
-      job_pass_reg    <= jd_pass;
+    if (job_start) begin
+      job_tag_reg     <= next_tag_reg;
+      job_snr_thr_reg <= next_snr_thr_reg;
+      job_vstart_reg  <= next_vstart_reg;
+      job_vend_reg    <= next_vend_reg;
+      job_base_reg    <= cfg_mem_base + next_region;
+      job_pass_reg    <= next_pass_reg;
     end
   end
 
@@ -226,8 +265,8 @@ module izs_detrend #(
       if (job_kill_done) begin
         kill_reg[job_tag_reg] <= 1'b0;
       end
-      if (jd_take && !jd_any_live) begin
-        kill_reg[jd_tag] <= 1'b0;
+      if (job_start && !next_any_live_reg) begin
+        kill_reg[next_tag_reg] <= 1'b0;
       end
       if (kill_valid) begin
         kill_reg[kill_tag] <= 1'b1;
@@ -537,7 +576,7 @@ module izs_detrend #(
     if (!rst_n) begin
       dt_idle_reg <= 1'b1;
     end else begin
-      dt_idle_reg <= !job_active_reg && !end_pend_reg && state_reg == ST_IDLE &&
+      dt_idle_reg <= !next_valid_reg && !job_active_reg && !end_pend_reg && state_reg == ST_IDLE &&
           inflight_reg == {INFLIGHT_W{1'b0}} && !out_valid;
     end
   end
