@@ -51,6 +51,7 @@ module izs_rdma #(
     output wire                       td_rd_err,
     input  wire                       t2_lo_free,
     input  wire                       t2_hi_free,
+    input  wire [                6:0] t2_hi_limit,
 
     // CARRY RECORDS
     output wire                       cr_valid,
@@ -298,13 +299,18 @@ module izs_rdma #(
   // TILE WALKER
   // The walk ends with the burst that holds vend. A range that ends in the overlap half is
   // outside what the scheduler sends, and such a command walks the whole tile.
+  //
+  // Upper bursts below tree2's limit go out while the last drain round is still reading the
+  // buffer. The last burst of a walk waits for the whole upper half, so the tile is done only
+  // once the drain has left its buffer.
   reg [GROUP_W:0] walk_group_reg;  // next burst, 256 once all are issued
   reg [1:0] holdoff_reg;
   wire [GROUP_W-1:0] walk_group = walk_group_reg[GROUP_W-1:0];
   wire [GROUP_W-1:0] walk_end_group = tile_vend[TPOS_W-1:TPOS_W-2] == 2'b01 ?
       tile_vend[TPOS_W-2:3] : {GROUP_W{1'b1}};
   wire walk_upper = walk_group[GROUP_W-1];
-  wire walk_half_free = walk_upper ? t2_hi_free : t2_lo_free;
+  wire walk_hi_ahead = walk_group != walk_end_group && walk_group[GROUP_W-2:0] < t2_hi_limit;
+  wire walk_half_free = walk_upper ? t2_hi_free || walk_hi_ahead : t2_lo_free;
   wire walk_on = tile_q_valid && !walk_group_reg[GROUP_W] && holdoff_reg == 2'd0 && walk_half_free;
   wire [TPOS_W-1:0] walk_first = {1'b0, walk_group, 3'b000};
   wire [TPOS_W-1:0] walk_last = {1'b0, walk_group, 3'b111};

@@ -248,6 +248,7 @@ module izs_top #(
   wire [`IZS_TPOS_W-1:0] td_vend;
   wire t2_lo_free;
   wire t2_hi_free;
+  wire [6:0] t2_hi_limit;
   wire cr_valid;
   wire cr_ready;
   wire [`IZS_TAG_W-1:0] cr_tag;
@@ -751,6 +752,7 @@ module izs_top #(
       .td_vend(td_vend),
       .t2_lo_free(t2_lo_free),
       .t2_hi_free(t2_hi_free),
+      .t2_hi_limit(t2_hi_limit),
       .cr_valid(cr_valid),
       .cr_ready(cr_ready),
       .cr_tag(cr_tag),
@@ -798,6 +800,7 @@ module izs_top #(
       .td_vend(td_vend),
       .t2_lo_free(t2_lo_free),
       .t2_hi_free(t2_hi_free),
+      .t2_hi_limit(t2_hi_limit),
       .l2_valid(l2_valid),
       .l2_ready(l2_ready),
       .l2_tag(l2_tag),

@@ -19,6 +19,7 @@ module izs_tree2 #(
     input  wire [         `IZS_TPOS_W-1:0] td_vend,
     output wire                            t2_lo_free,
     output wire                            t2_hi_free,
+    output wire [                     6:0] t2_hi_limit,
     // lanes to detrend
     output wire                            l2_valid,
     input  wire                            l2_ready,
@@ -67,6 +68,7 @@ module izs_tree2 #(
   reg drain_buf_reg;
   reg lo_free_reg;
   reg hi_free_reg;
+  reg [6:0] hi_limit_reg;  // upper read bursts below this one are free
 
   // FILL STAGE
   reg fill_valid_reg;
@@ -89,6 +91,7 @@ module izs_tree2 #(
   wire drain_idle;
   wire drain_start;
   wire drain_done;
+  wire [6:0] drain_passed_groups;
   wire [VEND_W-1:0] drain_vend = vend_reg[drain_sel_reg];
   wire [ROWS-1:0] drain_en;
   wire [ADDR_W-1:0] drain_addr;
@@ -101,6 +104,7 @@ module izs_tree2 #(
 
   assign t2_lo_free  = lo_free_reg;
   assign t2_hi_free  = hi_free_reg;
+  assign t2_hi_limit = hi_limit_reg;
   assign busy_tree2  = core_busy;
 
   assign core_start  = !core_busy && state_reg[compute_sel_reg] == BUF_FULL;
@@ -159,6 +163,7 @@ module izs_tree2 #(
       drain_buf_reg   <= 1'b0;
       lo_free_reg     <= 1'b0;
       hi_free_reg     <= 1'b0;
+      hi_limit_reg    <= 7'd0;
     end else begin
       state_reg[0] <= state_next[0];
       state_reg[1] <= state_next[1];
@@ -177,6 +182,15 @@ module izs_tree2 #(
           state_next[fill_sel_reg^f_done] == BUF_COMPUTED ||
           state_next[fill_sel_reg^f_done] == BUF_DRAIN;
       hi_free_reg <= state_next[fill_sel_reg^f_done] == BUF_EMPTY;
+
+      // The limit follows the last drain round through the fill buffer and holds after it until
+      // the buffer empties, so that it never falls while the fill relies on it.
+      if (f_done) begin
+        hi_limit_reg <= 7'd0;
+      end else if (drain_buf_reg == fill_sel_reg && state_reg[fill_sel_reg] == BUF_DRAIN &&
+                   drain_passed_groups > hi_limit_reg) begin
+        hi_limit_reg <= drain_passed_groups;
+      end
     end
   end
 
@@ -244,6 +258,7 @@ module izs_tree2 #(
       .start_vend   (drain_vend),
       .idle         (drain_idle),
       .issue_done   (drain_done),
+      .passed_groups(drain_passed_groups),
       .lower_blocked(drain_fill_conflict && !fill_half_reg),
       .upper_blocked(drain_fill_conflict && fill_half_reg),
       .rd_en        (drain_en),

@@ -9,6 +9,7 @@ module izs_tree2_drain (
     input  wire [         `IZS_TPOS_W-1:0] start_vend,
     output wire                            idle,
     output wire                            issue_done,
+    output wire [                     6:0] passed_groups,
     input  wire                            lower_blocked,
     input  wire                            upper_blocked,
     output wire [                    31:0] rd_en,
@@ -86,7 +87,9 @@ module izs_tree2_drain (
   wire lower_issue = active_reg && !lower_issued_reg && !lower_blocked && lower_free;
   wire upper_issue = active_reg && !upper_issued_reg && !upper_blocked && upper_free;
   wire word_done = (lower_issued_reg || lower_issue) && (upper_issued_reg || upper_issue);
-  wire end_word = word_reg == end_word_reg;
+  // The round ends at or past its last word, so that the word never wraps inside a round and
+  // the passed bursts below can only rise.
+  wire end_word = word_reg >= end_word_reg;
   wire last_word = end_word && round_reg == 2'd3;
   wire push_end = push_word_reg == end_word_reg;
   wire unused_vend = ^start_vend[`IZS_TPOS_W-1:POS_W];
@@ -108,6 +111,10 @@ module izs_tree2_drain (
       !upper_full_reg;
   assign issue_done = done_reg;
   assign rd_addr = {1'b1, word_reg};
+
+  // Read bursts of the upper half (two words each) that the last round has read in both halves,
+  // which the fill may overwrite.
+  assign passed_groups = active_reg && round_reg == 2'd3 ? word_reg[WORD_IDX_W-1:1] : 7'd0;
 
   genvar row;
   genvar lane;

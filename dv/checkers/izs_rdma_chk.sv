@@ -19,6 +19,7 @@ module izs_rdma_chk (
     input logic [ 10:0] f_pos,
     input logic         t2_lo_free,
     input logic         t2_hi_free,
+    input logic [  6:0] t2_hi_limit,
     input logic         f_done,
     input logic         cr_valid,
     input logic         cr_ready,
@@ -162,10 +163,21 @@ module izs_rdma_chk (
   end
 
   a_fill_hi :
-  assert property (@(posedge clk) disable iff (!rst_n) f_valid && f_pos[10] |-> t2_hi_free)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      f_valid && f_pos[10] |-> t2_hi_free || f_pos[9:3] < t2_hi_limit)
   else begin
     izs_check_pkg::failures++;
-    $error("%m: upper half filled while not free");
+    $error("%m: position %0d filled while not free (limit %0d)", f_pos, t2_hi_limit);
+  end
+
+  // The last read of a tile waits for the whole upper half, so the tile completes only once
+  // tree2 has drained the buffer.
+  a_last_hi :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_tile && walk_group[7] && walk_group == walk_end_group |-> t2_hi_free)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: last read of a tile issued before the upper half was free");
   end
 
   a_done_alone :
@@ -336,6 +348,7 @@ bind izs_rdma izs_rdma_chk u_rdma_chk (
     .f_pos(f_pos),
     .t2_lo_free(t2_lo_free),
     .t2_hi_free(t2_hi_free),
+    .t2_hi_limit(t2_hi_limit),
     .f_done(f_done),
     .cr_valid(cr_valid),
     .cr_ready(cr_ready),

@@ -20,6 +20,7 @@ module izs_rdma_formal_chk (
     input logic                       f_done,
     input logic                       t2_lo_free,
     input logic                       t2_hi_free,
+    input logic [                6:0] t2_hi_limit,
     input logic                       r_valid,
     input logic [                4:0] r_id,
     input logic [               31:0] id_free
@@ -138,10 +139,11 @@ module izs_rdma_formal_chk (
   end
 
   a_fill_hi_free :
-  assert property (@(posedge clk) disable iff (!rst_n) f_valid && f_pos[10] |-> t2_hi_free)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      f_valid && f_pos[10] |-> t2_hi_free || f_pos[9:3] < t2_hi_limit)
   else begin
     izs_check_pkg::failures++;
-    $error("%m: upper half filled while not free");
+    $error("%m: upper position %0d filled while not free", f_pos);
   end
 
   a_fill_close_free :
@@ -173,6 +175,7 @@ bind izs_rdma izs_rdma_formal_chk u_izs_rdma_formal_chk (
     .f_done       (f_done),
     .t2_lo_free   (t2_lo_free),
     .t2_hi_free   (t2_hi_free),
+    .t2_hi_limit  (t2_hi_limit),
     .r_valid      (r_valid),
     .r_id         (r_id),
     .id_free      (id_free_reg)

@@ -10,6 +10,7 @@ module izs_tree2_chk (
     input logic [ 11:0] td_vend,
     input logic         t2_lo_free,
     input logic         t2_hi_free,
+    input logic [  6:0] t2_hi_limit,
     input logic         l2_valid,
     input logic         l2_ready,
     input logic [  3:0] l2_tag,
@@ -27,8 +28,16 @@ module izs_tree2_chk (
     input logic         fill_half_reg,
     input logic         compute_buf_reg,
     input logic         drain_buf_reg,
-    input logic [ 31:0] drain_en
+    input logic [ 31:0] drain_en,
+    input logic [ 10:0] fill_pos_reg,
+    input logic [  2:0] fill_state,
+    input logic         drain_active,
+    input logic [  1:0] drain_round,
+    input logic [  7:0] drain_word
 );
+
+  localparam logic [2:0] BufEmpty = 3'd0;
+  localparam logic [2:0] BufDrain = 3'd4;
 
   localparam int SampleW = 20;
   localparam int Positions = 1024;
@@ -72,10 +81,37 @@ module izs_tree2_chk (
   end
 
   a_fill_hi_free :
-  assert property (@(posedge clk) disable iff (!rst_n) f_valid && f_pos[10] |-> t2_hi_free)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      f_valid && f_pos[10] |-> t2_hi_free || f_pos[9:3] < t2_hi_limit)
   else begin
     izs_check_pkg::failures++;
-    $error("tree2: fill wrote positions 1024..2047 while not free");
+    $error("tree2: fill wrote position %0d while not free (limit %0d)", f_pos, t2_hi_limit);
+  end
+
+  // The upper limit falls only behind f_done, except in the cycle after reset.
+  a_hi_limit_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && t2_hi_limit < $past(
+      t2_hi_limit
+  ) |-> $past(
+      f_done
+  ))
+  else begin
+    izs_check_pkg::failures++;
+    $error("tree2: t2_hi_limit fell without f_done");
+  end
+
+  // An upper write into a buffer that is not empty lands behind the last drain round.
+  a_fill_behind_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid_reg && fill_pos_reg[10] && fill_state != BufEmpty |->
+      fill_state == BufDrain && fill_buf_reg == drain_buf_reg &&
+      (!drain_active || drain_round == 2'd3 && fill_pos_reg[9:2] < drain_word))
+  else begin
+    izs_check_pkg::failures++;
+    $error("tree2: fill wrote position %0d ahead of the drain (state %0d, round %0d, word %0d)",
+           fill_pos_reg, fill_state, drain_round, drain_word);
   end
 
   // A level falls only behind f_done, except in the cycle after reset.
@@ -278,6 +314,7 @@ bind izs_tree2 izs_tree2_chk u_tree2_chk (
     .td_vend        (td_vend),
     .t2_lo_free     (t2_lo_free),
     .t2_hi_free     (t2_hi_free),
+    .t2_hi_limit    (t2_hi_limit),
     .l2_valid       (l2_valid),
     .l2_ready       (l2_ready),
     .l2_tag         (l2_tag),
@@ -295,5 +332,10 @@ bind izs_tree2 izs_tree2_chk u_tree2_chk (
     .fill_half_reg  (fill_half_reg),
     .compute_buf_reg(compute_buf_reg),
     .drain_buf_reg  (drain_buf_reg),
-    .drain_en       (drain_en)
+    .drain_en       (drain_en),
+    .fill_pos_reg   (fill_pos_reg),
+    .fill_state     (state_reg[fill_buf_reg]),
+    .drain_active   (u_drain.active_reg),
+    .drain_round    (u_drain.round_reg),
+    .drain_word     (u_drain.word_reg)
 );

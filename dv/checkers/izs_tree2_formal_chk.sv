@@ -16,6 +16,7 @@ module izs_tree2_formal_chk #(
     input logic [`IZS_TPOS_W-1:0] td_vend,
     input logic                   t2_lo_free,
     input logic                   t2_hi_free,
+    input logic [            6:0] t2_hi_limit,
     input logic [            2:0] state0,
     input logic [            2:0] state1,
     input logic                   fill_sel,
@@ -36,7 +37,10 @@ module izs_tree2_formal_chk #(
     input logic [           31:0] drain_en,
     input logic                   write_valid,
     input logic                   write_buf,
-    input logic                   write_half
+    input logic                   write_half,
+    input logic [   `IZS_POS_W:0] write_pos,
+    input logic                   drain_active,
+    input logic [            6:0] drain_passed
 );
 
   localparam logic [2:0] BufEmpty = 3'd0;
@@ -104,10 +108,11 @@ module izs_tree2_formal_chk #(
   end
 
   a_env_hi_write :
-  assert property (@(posedge clk) disable iff (!rst_n) f_valid && f_pos[`IZS_POS_W] |-> t2_hi_free)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      f_valid && f_pos[`IZS_POS_W] |-> t2_hi_free || f_pos[`IZS_POS_W-1:3] < t2_hi_limit)
   else begin
     izs_check_pkg::failures++;
-    $error("%m: upper half written while not free");
+    $error("%m: upper position %0d written while not free", f_pos);
   end
 
   a_env_close :
@@ -153,10 +158,21 @@ module izs_tree2_formal_chk #(
 
   a_fill_hi_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      f_valid && f_pos[`IZS_POS_W] |-> fill_state == BufEmpty)
+      f_valid && f_pos[`IZS_POS_W] |->
+      fill_state == BufEmpty || fill_state == BufDrain && fill_sel == drain_buf)
   else begin
     izs_check_pkg::failures++;
     $error("%m: upper half written into a buffer in state %0d", fill_state);
+  end
+
+  a_fill_behind_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid && write_pos[`IZS_POS_W] && write_buf == drain_buf && drain_active |->
+      write_pos[`IZS_POS_W-1:3] < drain_passed)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: upper position %0d written ahead of the drain (%0d bursts passed)", write_pos,
+           drain_passed);
   end
 
   a_fill_lo_free :
@@ -302,6 +318,19 @@ module izs_tree2_formal_chk #(
     $error("%m: upper level fell without a closed tile");
   end
 
+  a_limit_falls_on_done :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && t2_hi_limit < $past(
+      t2_hi_limit
+  ) |-> $past(
+      f_done
+  ))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: upper limit fell without a closed tile");
+  end
+
 endmodule
 
 module izs_tree2_core_formal_chk (
@@ -351,7 +380,9 @@ module izs_tree2_drain_formal_chk (
     input logic        issue_done,
     input logic        lower_blocked,
     input logic        upper_blocked,
-    input logic [31:0] rd_en
+    input logic [31:0] rd_en,
+    input logic [ 8:0] rd_addr,
+    input logic [ 6:0] passed_groups
 );
 
   logic issuing;
@@ -385,6 +416,33 @@ module izs_tree2_drain_formal_chk (
   else begin
     izs_check_pkg::failures++;
     $error("%m: read outside a drain");
+  end
+
+  a_drain_passed_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      passed_groups != 7'd0 |-> issuing && !issue_done)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: passed bursts outside a drain");
+  end
+
+  a_drain_reads_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |rd_en |-> rd_addr[8] && rd_addr[7:1] >= passed_groups)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: read of word %0d behind %0d passed bursts", rd_addr, passed_groups);
+  end
+
+  a_drain_passed_rises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issuing && !issue_done && !(start && idle) ##1 issuing && !issue_done |->
+      passed_groups >= $past(
+      passed_groups
+  ))
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: passed bursts fell within a drain");
   end
 
   a_drain_done_in_window :
@@ -423,6 +481,7 @@ bind izs_tree2 izs_tree2_formal_chk u_izs_tree2_formal_chk (
     .td_vend     (td_vend),
     .t2_lo_free  (t2_lo_free),
     .t2_hi_free  (t2_hi_free),
+    .t2_hi_limit (t2_hi_limit),
     .state0      (state_reg[0]),
     .state1      (state_reg[1]),
     .fill_sel    (fill_sel_reg),
@@ -443,7 +502,10 @@ bind izs_tree2 izs_tree2_formal_chk u_izs_tree2_formal_chk (
     .drain_en    (drain_en),
     .write_valid (fill_valid_reg),
     .write_buf   (fill_buf_reg),
-    .write_half  (fill_half_reg)
+    .write_half  (fill_half_reg),
+    .write_pos   (fill_pos_reg),
+    .drain_active(u_drain.active_reg),
+    .drain_passed(drain_passed_groups)
 );
 
 bind izs_tree2_core izs_tree2_core_formal_chk u_izs_tree2_core_formal_chk (
@@ -463,5 +525,7 @@ bind izs_tree2_drain izs_tree2_drain_formal_chk u_izs_tree2_drain_formal_chk (
     .issue_done   (issue_done),
     .lower_blocked(lower_blocked),
     .upper_blocked(upper_blocked),
-    .rd_en        (rd_en)
+    .rd_en        (rd_en),
+    .rd_addr      (rd_addr),
+    .passed_groups(passed_groups)
 );

@@ -20,6 +20,7 @@ module izs_rdma_formal (
     input wire                       f_done,
     input wire                       t2_lo_free,
     input wire                       t2_hi_free,
+    input wire [                6:0] t2_hi_limit,
     input wire                       r_valid,
     input wire [                4:0] r_id,
     input wire [               31:0] id_free
@@ -92,17 +93,19 @@ module izs_rdma_formal (
   end
 
   // TREE2 LEVELS
-  // A free level of tree2 falls only in the cycle after a tile closes, which the tile buffer
-  // proof shows.
+  // A free level or the upper limit of tree2 falls only in the cycle after a tile closes, which
+  // the tile buffer proof shows.
   reg lo_past_reg;
   reg hi_past_reg;
+  reg [6:0] limit_past_reg;
   reg done_past_reg;
   reg lo_seen_reg;
   reg hi_seen_reg;
 
   always @(posedge clk) begin
-    lo_past_reg   <= t2_lo_free;
-    hi_past_reg   <= t2_hi_free;
+    lo_past_reg <= t2_lo_free;
+    hi_past_reg <= t2_hi_free;
+    limit_past_reg <= t2_hi_limit;
     done_past_reg <= f_done;
     if (!rst_n || f_done) begin
       lo_seen_reg <= 1'b0;
@@ -115,10 +118,11 @@ module izs_rdma_formal (
 
   always @(*) begin
     if (!rst_n || !checked_reg) begin
-      assume (!t2_lo_free && !t2_hi_free);
+      assume (!t2_lo_free && !t2_hi_free && t2_hi_limit == 7'd0);
     end else begin
       assume (!(lo_past_reg && !t2_lo_free) || done_past_reg);
       assume (!(hi_past_reg && !t2_hi_free) || done_past_reg);
+      assume (t2_hi_limit >= limit_past_reg || done_past_reg);
     end
   end
 
@@ -161,7 +165,7 @@ module izs_rdma_formal (
 `ifdef FILL_LEVELS
       // fill levels
       fill_lo_free : assert (!(f_valid && !f_pos[10]) || t2_lo_free);
-      fill_hi_free : assert (!(f_valid && f_pos[10]) || t2_hi_free);
+      fill_hi_free : assert (!(f_valid && f_pos[10]) || t2_hi_free || f_pos[9:3] < t2_hi_limit);
       fill_close_free :
       assert (!f_done || (lo_seen_reg || t2_lo_free) && (hi_seen_reg || t2_hi_free));
 `endif
@@ -189,6 +193,7 @@ bind izs_rdma izs_rdma_formal u_formal (
     .f_done       (f_done),
     .t2_lo_free   (t2_lo_free),
     .t2_hi_free   (t2_hi_free),
+    .t2_hi_limit  (t2_hi_limit),
     .r_valid      (r_valid),
     .r_id         (r_id),
     .id_free      (id_free_reg)

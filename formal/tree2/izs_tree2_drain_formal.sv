@@ -10,7 +10,9 @@ module izs_tree2_drain_formal (
     input wire                   issue_done,
     input wire                   lower_blocked,
     input wire                   upper_blocked,
-    input wire [           31:0] rd_en
+    input wire [           31:0] rd_en,
+    input wire [            8:0] rd_addr,
+    input wire [            6:0] passed_groups
 );
 
   // RESET
@@ -55,6 +57,15 @@ module izs_tree2_drain_formal (
     accepted_past_reg <= start && idle;
   end
 
+  // PASSED BURSTS
+  reg [6:0] passed_past_reg;
+  reg issuing_past_reg;
+
+  always @(posedge clk) begin
+    passed_past_reg  <= passed_groups;
+    issuing_past_reg <= issuing_reg && !issue_done && !(start && idle);
+  end
+
   // PROPERTIES
   always @(*) begin
     if (rst_n) begin
@@ -63,9 +74,14 @@ module izs_tree2_drain_formal (
       drain_reads_in_window : assert (rd_en == 32'd0 || issuing_reg && !issue_done);
       drain_done_in_window : assert (!issue_done || issuing_reg);
       drain_busy_in_window : assert (!issuing_reg || !idle);
+      drain_passed_in_window : assert (passed_groups == 7'd0 || issuing_reg && !issue_done);
+      drain_reads_upper : assert (rd_en == 32'd0 || rd_addr[8]);
+      drain_reads_ahead : assert (rd_en == 32'd0 || rd_addr[7:1] >= passed_groups);
     end
     if (rst_n && checked_reg) begin
       drain_leaves_idle : assert (!accepted_past_reg || !idle);
+      drain_passed_rises :
+      assert (!(issuing_past_reg && issuing_reg && !issue_done) || passed_groups >= passed_past_reg);
     end
   end
 
@@ -80,5 +96,7 @@ bind izs_tree2_drain izs_tree2_drain_formal u_formal (
     .issue_done   (issue_done),
     .lower_blocked(lower_blocked),
     .upper_blocked(upper_blocked),
-    .rd_en        (rd_en)
+    .rd_en        (rd_en),
+    .rd_addr      (rd_addr),
+    .passed_groups(passed_groups)
 );

@@ -9,6 +9,7 @@ module izs_tree2_drain (
     input  wire [         `IZS_TPOS_W-1:0] start_vend,
     output wire                            idle,
     output wire                            issue_done,
+    output wire [                     6:0] passed_groups,
     input  wire                            lower_blocked,
     input  wire                            upper_blocked,
     output wire [                    31:0] rd_en,
@@ -33,6 +34,7 @@ module izs_tree2_drain (
   wire linger;
   wire [31:0] free_en;
   wire [8:0] free_addr;
+  wire [6:0] free_passed;
   wire [`IZS_TAG_W+`IZS_POS_W+`IZS_LANES*`IZS_L2_W+12:0] free_out;
 
   reg active_reg;
@@ -55,6 +57,28 @@ module izs_tree2_drain (
     end
   end
 
+  // The passed count is zero outside a drain and never falls within one, and no read goes to
+  // an upper burst below it.
+  reg active_past_reg;
+  reg [6:0] passed_past_reg;
+
+  always @(posedge clk) begin
+    active_past_reg <= active_reg;
+    passed_past_reg <= free_passed;
+  end
+
+  always @(*) begin
+    if (!active_reg) begin
+      assume (free_passed == 7'd0);
+    end else if (active_past_reg) begin
+      assume (free_passed >= passed_past_reg);
+    end
+    if (|free_en) begin
+      assume (free_addr[8] && free_addr[7:1] >= free_passed);
+    end
+  end
+
+  assign passed_groups = free_passed;
   assign idle = !active_reg && !tail_reg;
   assign issue_done = done_reg;
   assign rd_en = active_reg ? free_en & {{16{!upper_blocked}}, {16{!lower_blocked}}} : 32'd0;

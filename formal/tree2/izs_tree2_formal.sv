@@ -16,6 +16,7 @@ module izs_tree2_formal #(
     input wire [`IZS_TPOS_W-1:0] td_vend,
     input wire                   t2_lo_free,
     input wire                   t2_hi_free,
+    input wire [            6:0] t2_hi_limit,
     input wire [            2:0] state0,
     input wire [            2:0] state1,
     input wire                   fill_sel,
@@ -36,7 +37,10 @@ module izs_tree2_formal #(
     input wire [           31:0] drain_en,
     input wire                   write_valid,
     input wire                   write_buf,
-    input wire                   write_half
+    input wire                   write_half,
+    input wire [   `IZS_POS_W:0] write_pos,
+    input wire                   drain_active,
+    input wire [            6:0] drain_passed
 );
 
   localparam [2:0] BUF_EMPTY = 3'd0;
@@ -76,8 +80,8 @@ module izs_tree2_formal #(
   end
 
   // FILL CONTRACT
-  // A half is written only while its level is high, and a tile is closed only after both
-  // halves were offered since the last close.
+  // A half is written only while its level is high, or an upper read burst below the limit,
+  // and a tile is closed only after both halves were offered since the last close.
   reg lo_seen_reg;
   reg hi_seen_reg;
 
@@ -94,7 +98,7 @@ module izs_tree2_formal #(
   always @(*) begin
     if (rst_n) begin
       assume (!(f_valid && !f_pos[`IZS_POS_W]) || t2_lo_free);
-      assume (!(f_valid && f_pos[`IZS_POS_W]) || t2_hi_free);
+      assume (!(f_valid && f_pos[`IZS_POS_W]) || t2_hi_free || f_pos[`IZS_POS_W-1:3] < t2_hi_limit);
       assume (!f_done || (lo_seen_reg || t2_lo_free) && (hi_seen_reg || t2_hi_free));
       assume (!f_done || td_vend >= FIRST_VEND && td_vend <= LAST_VEND);
     end else begin
@@ -151,11 +155,13 @@ module izs_tree2_formal #(
   reg lo_free_past_reg;
   reg hi_free_past_reg;
   reg f_done_past_reg;
+  reg [6:0] hi_limit_past_reg;
 
   always @(posedge clk) begin
-    lo_free_past_reg <= t2_lo_free;
-    hi_free_past_reg <= t2_hi_free;
-    f_done_past_reg  <= f_done;
+    lo_free_past_reg  <= t2_lo_free;
+    hi_free_past_reg  <= t2_hi_free;
+    f_done_past_reg   <= f_done;
+    hi_limit_past_reg <= t2_hi_limit;
   end
 
   // PROPERTIES
@@ -165,7 +171,12 @@ module izs_tree2_formal #(
       compute_not_filled : assert (!(write_valid && core_busy && write_buf == compute_buf));
       compute_not_drained : assert (!(core_busy && |drain_en && drain_buf == compute_buf));
       drain_not_filled : assert (!(write_valid && write_buf == drain_buf && drain_rows_hit));
-      fill_hi_free : assert (!(f_valid && f_pos[`IZS_POS_W]) || fill_state == BUF_EMPTY);
+      fill_hi_free :
+      assert (!(f_valid && f_pos[`IZS_POS_W]) || fill_state == BUF_EMPTY ||
+              fill_state == BUF_DRAIN && fill_sel == drain_buf);
+      fill_behind_drain :
+      assert (!(write_valid && write_pos[`IZS_POS_W] && write_buf == drain_buf && drain_active) ||
+              write_pos[`IZS_POS_W-1:3] < drain_passed);
       fill_lo_free : assert (!(f_valid && !f_pos[`IZS_POS_W]) || fill_lo_ok);
       write_not_computing : assert (!write_valid || write_state != BUF_COMPUTE);
       compute_owns : assert (!core_busy || (compute_buf ? state1 : state0) == BUF_COMPUTE);
@@ -197,6 +208,7 @@ module izs_tree2_formal #(
       lo_level_exact : assert (t2_lo_free == fill_lo_ok);
       lo_falls_on_done : assert (!(lo_free_past_reg && !t2_lo_free) || f_done_past_reg);
       hi_falls_on_done : assert (!(hi_free_past_reg && !t2_hi_free) || f_done_past_reg);
+      limit_falls_on_done : assert (t2_hi_limit >= hi_limit_past_reg || f_done_past_reg);
     end
   end
 
@@ -206,6 +218,7 @@ module izs_tree2_formal #(
       cover_fill_computed : cover (fill_state == BUF_COMPUTED);
       cover_fill_drain : cover (fill_state == BUF_DRAIN && f_valid);
       cover_drain_blocked : cover (write_valid && write_buf == drain_buf && |drain_en);
+      cover_fill_ahead : cover (write_valid && write_pos[`IZS_POS_W] && fill_state == BUF_DRAIN);
       cover_compute_drain : cover (core_busy && |drain_en);
       cover_watch_drained : cover (watch_drained && phase_reg == W_DRAIN);
     end
@@ -226,6 +239,7 @@ bind izs_tree2 izs_tree2_formal u_formal (
     .td_vend     (td_vend),
     .t2_lo_free  (t2_lo_free),
     .t2_hi_free  (t2_hi_free),
+    .t2_hi_limit (t2_hi_limit),
     .state0      (state_reg[0]),
     .state1      (state_reg[1]),
     .fill_sel    (fill_sel_reg),
@@ -246,5 +260,8 @@ bind izs_tree2 izs_tree2_formal u_formal (
     .drain_en    (drain_en),
     .write_valid (fill_valid_reg),
     .write_buf   (fill_buf_reg),
-    .write_half  (fill_half_reg)
+    .write_half  (fill_half_reg),
+    .write_pos   (fill_pos_reg),
+    .drain_active(u_drain.active_reg),
+    .drain_passed(drain_passed_groups)
 );

@@ -70,6 +70,7 @@ module tb_rdma;
   logic td_rd_err;
   logic t2_lo_free;
   logic t2_hi_free;
+  logic [6:0] t2_hi_limit;
   logic cr_valid;
   logic cr_ready;
   logic [3:0] cr_tag;
@@ -142,6 +143,7 @@ module tb_rdma;
       .td_rd_err(td_rd_err),
       .t2_lo_free(t2_lo_free),
       .t2_hi_free(t2_hi_free),
+      .t2_hi_limit(t2_hi_limit),
       .cr_valid(cr_valid),
       .cr_ready(cr_ready),
       .cr_tag(cr_tag),
@@ -546,18 +548,22 @@ module tb_rdma;
   end
 
   // TREE2 FILL MODEL
+  // While the upper half waits, its limit climbs as the last drain round would, by one read
+  // burst at a time, and falls only at f_done.
   int lo_wait = 0;
   int hi_wait = 0;
   always @(posedge clk) begin
     if (!rst_n) begin
       t2_lo_free <= 0;
       t2_hi_free <= 0;
+      t2_hi_limit <= '0;
       lo_wait = 5;
       hi_wait = 9;
     end else begin
       if (f_done) begin
         t2_lo_free <= 0;
         t2_hi_free <= 0;
+        t2_hi_limit <= '0;
         lo_wait = free_delay_max > 0 ? int'($urandom % free_delay_max) : 0;
         hi_wait = lo_wait + (free_delay_max > 0 ? int'($urandom % free_delay_max) : 0);
       end else if (!free_hold) begin
@@ -565,6 +571,9 @@ module tb_rdma;
         else t2_lo_free <= 1;
         if (hi_wait > 0) hi_wait--;
         else t2_hi_free <= 1;
+        if (!t2_hi_free && t2_hi_limit != 7'd127 && $urandom_range(0, 3) == 0) begin
+          t2_hi_limit <= t2_hi_limit + 7'd1;
+        end
       end
     end
   end
@@ -590,7 +599,8 @@ module tb_rdma;
         end else begin
           c = sent_q[0];
           if (fill_count == 0) tile_first_cycle = int'(cycle);
-          if (pos < 1024 && !t2_lo_free || pos >= 1024 && !t2_hi_free) begin
+          if (pos < 1024 && !t2_lo_free ||
+              pos >= 1024 && !t2_hi_free && (pos - 1024) / 8 >= int'(t2_hi_limit)) begin
             $error("fill beat at %0d while its half is not free", pos);
             errors++;
           end

@@ -46,6 +46,7 @@ module tb_tree2;
   logic [11:0] td_vend;
   logic t2_lo_free;
   logic t2_hi_free;
+  logic [6:0] t2_hi_limit;
   logic l2_valid;
   logic l2_ready;
   logic [3:0] l2_tag;
@@ -79,6 +80,7 @@ module tb_tree2;
       .td_vend     (td_vend),
       .t2_lo_free  (t2_lo_free),
       .t2_hi_free  (t2_hi_free),
+      .t2_hi_limit (t2_hi_limit),
       .l2_valid    (l2_valid),
       .l2_ready    (l2_ready),
       .l2_tag      (l2_tag),
@@ -227,11 +229,13 @@ module tb_tree2;
 
   // FILL DRIVER
   // Beats of a tile go out in a random order, as rdma delivers them by read ID, each half
-  // only while its free level is high. Positions from vend rounded up to a whole read burst
-  // to 2,047 are not written and keep an older tile.
+  // only while its free level is high. Upper read bursts below the limit may also go out
+  // before the upper level rises, in burst order, except the tile's last burst. Positions from
+  // vend rounded up to a whole read burst to 2,047 are not written and keep an older tile.
   int fill_index;
   int beats_lo[$];
-  int beats_hi[$];
+  int beats_hi[$];  // upper beats in burst order, not yet allowed
+  int hi_pool[$];  // upper beats allowed, taken in a random order
 
   task automatic shuffle(ref int beats[$]);
     int pick;
@@ -244,6 +248,10 @@ module tb_tree2;
     end
   endtask
 
+  function automatic int upper_group(input int beat);
+    return ((beat >> 1) - Outputs) / Burst;
+  endfunction
+
   task automatic fill_tiles();
     tile_t entry;
     int slot;
@@ -251,6 +259,9 @@ module tb_tree2;
     int pos;
     int half;
     int fill_end;
+    int last_group;
+    int allowed;
+    int pick;
     for (fill_index = 0; fill_index < tile_list.size(); fill_index++) begin
       entry = tile_list[fill_index];
       slot  = entry.job % 2;
@@ -262,24 +273,31 @@ module tb_tree2;
       end
       beats_lo.delete();
       beats_hi.delete();
+      hi_pool.delete();
       fill_end = (entry.vend / Burst) * Burst + Burst - 1;
+      last_group = (fill_end + 1 - Outputs) / Burst - 1;
       for (int n = 0; n < 2 * (fill_end + 1); n++) begin
         if (n < Samples) beats_lo.push_back(n);
         else beats_hi.push_back(n);
       end
       shuffle(beats_lo);
-      shuffle(beats_hi);
-      while (beats_lo.size() + beats_hi.size() > 0) begin
+      while (beats_lo.size() + beats_hi.size() + hi_pool.size() > 0) begin
         @(negedge clk);
         f_valid = 1'b0;
+        allowed = t2_hi_free ? last_group + 1 : int'(t2_hi_limit);
+        if (!t2_hi_free && allowed > last_group) allowed = last_group;
+        while (beats_hi.size() > 0 && upper_group(beats_hi[0]) < allowed) begin
+          hi_pool.push_back(beats_hi.pop_front());
+        end
         if (fill_index < fast_tiles || $urandom_range(1, 100) <= fill_rate) begin
           if (beats_lo.size() > 0 && t2_lo_free &&
-              !(beats_hi.size() > 0 && t2_hi_free && $urandom_range(
-                  0, 1
-              ) == 1)) begin
+              !(hi_pool.size() > 0 && $urandom_range(0, 1) == 1)) begin
             beat = beats_lo.pop_back();
-          end else if (beats_hi.size() > 0 && t2_hi_free) begin
-            beat = beats_hi.pop_back();
+          end else if (hi_pool.size() > 0) begin
+            pick = $urandom_range(0, hi_pool.size() - 1);
+            beat = hi_pool[pick];
+            hi_pool[pick] = hi_pool[hi_pool.size()-1];
+            void'(hi_pool.pop_back());
           end else begin
             continue;
           end
