@@ -921,6 +921,33 @@ module tb_back;
     if (rst_n && l2_valid && l2_ready && first_take < 0 && l2_item.job == 1) first_take = cycle;
   end
 
+  // JOB HAND-OVER
+  // Descriptors taken while detrend still runs the job before, and the cycles without a series
+  // beat taken between the last beat of one job and the first of the next.
+  int early_descriptors = 0;
+  int job_changes = 0;
+  longint change_gaps = 0;
+  longint change_gap_max = 0;
+  longint last_series_take = -1;
+  int last_series_job = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && jd_valid && jd_ready && (u_detrend.job_active_reg || u_detrend.end_pend_reg)) begin
+      early_descriptors++;
+    end
+    if (rst_n && l2_valid && l2_ready) begin
+      if (last_series_job >= 0 && l2_item.job != last_series_job) begin
+        job_changes++;
+        change_gaps += cycle - last_series_take - 1;
+        if (cycle - last_series_take - 1 > change_gap_max) begin
+          change_gap_max = cycle - last_series_take - 1;
+        end
+      end
+      last_series_take = cycle;
+      last_series_job  = l2_item.job;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && bx_valid && bx_ready) begin
       sample_t s;
@@ -1499,6 +1526,13 @@ module tb_back;
       for (int n = 1; n < jobs.size(); n++) rounds += 4 * tiles_sent(n);
       $display("throughput: %0.1f cycles per round of %0d samples (%0d rounds)",
                real'(last_take - first_take) / real'(rounds), round_last(0) + 1, rounds);
+      $display("hand-over: %0d descriptors taken while a job ran, %0d job changes in the series, %0.1f idle cycles each (at most %0d)",
+               early_descriptors, job_changes,
+               job_changes > 0 ? real'(change_gaps) / real'(job_changes) : 0.0, change_gap_max);
+      if (early_descriptors == 0) begin
+        $error("no descriptor was taken while a job ran");
+        errors++;
+      end
     end
     $display("mode %0d: samples %0d, events %0d, candidates %0d, jobs %0d, storms %0d, capped trials %0d, sheds %0d/%0d, killed writes %0d, errors %0d",
              mode, samples_seen, events_seen, cands_seen, jobs_summarized, storms_seen,
