@@ -183,14 +183,17 @@ Back end
 
 sched releases job (b, p, m) when wdma reports the last B response of
 buffer m. Ready jobs queue in release order. sched sends a job's tiles to
-rdma once detrend has taken the job's descriptor, and detrend takes it only
-when the job before has stored its last round and handed its end to wdma.
-The next job's first fill therefore starts after the last drain of the one
-before, which leaves tree2 idle for about 4,000 to 10,000 cycles at each job
-start (probes in a copy of the bench of ``make perf-stop``). Job m reads
-buffers m - 1 and m, and both are free once its last tile has been filled
-into tree2, not when its records leave. A ring of four buffers then gives
-the writer three block periods of slack.
+rdma once detrend has taken the job's descriptor. detrend takes the next
+descriptor while a job runs and holds it beside that job. It starts the
+waiting job, and passes its descriptor on to boxcar, once the job before
+has stored its last round and handed its end to wdma. The next job's first
+tiles are therefore fetched and computed beside the last drain of the job
+before, and their rounds wait in tree2 until detrend starts the job. Jobs
+still start in release order and pass through detrend, boxcar and the
+carry fence one at a time, as before. Job m reads buffers m - 1 and m, and
+both are free once its last tile has been filled into tree2, not when its
+records leave. A ring of four buffers then gives the writer three block
+periods of slack.
 
 rdma issues 256 bursts of 512 bytes per tile with up to 32 in flight under
 distinct IDs and writes each returning beat straight into its tile
@@ -249,12 +252,22 @@ once, so no write mask is needed.
 While one buffer computes, the other drains its 1,024 outputs of each trial
 to the 8 back-end lanes (one trial per lane, four rounds of 1,024 samples)
 and refills. The fill writes the overlap half first, since that half holds
-no output, and the upper half is filled only once the drain has issued its
-last round. Back to back, a whole tile's turnaround is therefore compute,
-drain and upper fill, about 6,400 to 6,550 cycles a tile in the STOP drain
-of ``make perf-stop`` (the same probes), where the plan had 5,400 to 5,800.
-At full load tree2 is about half busy, so this costs no throughput there,
-and the budget below keeps the plan's figure.
+no output. A fill beat of the upper half covers rows of every round, so an
+upper position is free only once the last round has read it. tree2 counts
+the read bursts of 8 upper positions that the last round has read in both
+row halves and offers the count to rdma as ``t2_hi_limit``. The count only
+rises until the fill buffer's tile is closed. rdma issues the upper bursts
+below it while the drain still runs, and holds the last burst of a tile
+until the whole upper half is free, so a tile is never closed into a
+buffer that is still draining. The drain ends a round at or past its last
+word, so its word count never wraps and the count it reports never falls
+within a drain.
+
+Back to back at full fill and drain rate, a whole tile turns around in its
+compute time (5,156 cycles in ``tree2_stream``, 5,656 before the fill
+ahead). With the back end's 1,181.5 cycles per round and the read latency,
+the upper fill trails the last round, which starts about 3,500 cycles into
+the drain.
 
 Carry fence
 -----------
@@ -563,6 +576,12 @@ low. Widths come from ``rtl/izs_defs.vh``.
      - tree2, rdma
      - level
      - halves of the next fill buffer that may be written
+   * - ``t2_hi_limit``
+     - tree2, rdma
+     - level
+     - upper read bursts of the next fill buffer below this index that the
+       last drain round has read, which may be written before
+       ``t2_hi_free``
    * - ``cr_*``
      - rdma, detrend
      - valid, ready

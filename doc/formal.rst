@@ -27,13 +27,15 @@ front end does not take sequences.
   of ``izs_ram_sp`` returns arbitrary read data, so no property there may
   rest on what a RAM holds.
 * The tree2 buffer proof replaces the butterfly engine and the drain by
-  stand-ins that keep only their start, busy, done and blocking behaviour.
-  Those contracts are proved on the real engines in separate tasks.
+  stand-ins that keep only their start, busy, done and blocking behaviour,
+  and the drain's count of passed upper bursts. Those contracts are proved
+  on the real engines in separate tasks.
 * Assumptions on neighbours are kept to what they promise in *Izmir-SPS
   interface specification* or what another proof here shows. tree2 assumes
-  that the fetcher writes a half only while its free level is high. The
-  fetcher proof assumes that a free level falls only in the cycle after a
-  tile closes, which the tree2 proof shows.
+  that the fetcher writes a half only while its free level is high, or an
+  upper burst below ``t2_hi_limit``. The fetcher proof assumes that a free
+  level or the limit falls only in the cycle after a tile closes, which the
+  tree2 proof shows.
 
 The simulation form of every property is in ``dv/checkers`` as
 ``izs_fifo_formal_chk.sv``, ``izs_tree2_formal_chk.sv``,
@@ -98,8 +100,13 @@ fails, so 1 and 6 are its bounds.
      - drain reads never meet compute or a fill beat on the same sub-banks
      - pdr
    * - ``fill_lo_free``, ``fill_hi_free``
-     - positions 1024 to 2047 are filled only into an empty buffer, 0 to
-       1023 also while it waits for or runs its drain
+     - positions 1024 to 2047 are filled only into an empty buffer or the
+       one under drain, 0 to 1023 also while it waits for its drain
+     - pdr
+   * - ``fill_behind_drain``, ``limit_falls_on_done``
+     - an upper fill beat into the buffer under drain lands in a read burst
+       that the last round has passed, and ``t2_hi_limit`` falls only after
+       a tile closes
      - pdr
    * - ``compute_owns``, ``drain_owns``
      - each engine works only on a buffer in its own state
@@ -122,7 +129,7 @@ fails, so 1 and 6 are its bounds.
      - pdr
    * - ``cover_*``
      - a computed buffer refilled, a blocked drain read, compute beside a
-       drain, a watched tile drained
+       drain, a watched tile drained, an upper fill beat beside the drain
      - cover, depth 24
    * - ``core_*``
      - engine contract: start taken, no busy without start, done when busy
@@ -130,7 +137,8 @@ fails, so 1 and 6 are its bounds.
      - pdr
    * - ``drain_*``
      - drain contract: no read into a blocked half, reads and done only
-       between a start and its done, not idle while issuing
+       between a start and its done, not idle while issuing, passed upper
+       bursts only inside a drain, never falling there and never read again
      - pdr
 
 .. list-table:: Tile fetcher (``formal/rdma``)

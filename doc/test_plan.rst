@@ -613,8 +613,8 @@ Whether a top-level test reaches that case was not measured.
 The table gives, for every property of those checkers, the top-level
 checker that states the same rule at the same point. We read both sides of
 each row. "In part" names a check that covers only some of the rule, and
-the rest is unchecked at the top level. 8 of the 62 properties are carried,
-13 in part and 41 not at all. These are checked only by the proofs and the
+the rest is unchecked at the top level. 9 of the 67 properties are carried,
+14 in part and 44 not at all. These are checked only by the proofs and the
 ``formal_sva_*`` unit tests, which is a known issue.
 
 .. list-table:: FIFOs and register slice (``izs_fifo_formal_chk``)
@@ -674,6 +674,13 @@ the rest is unchecked at the top level. 8 of the 62 properties are carried,
    * - ``a_lo_falls_on_done``, ``a_hi_falls_on_done``
      - ``izs_tree2_chk.a_lo_fall``, ``izs_tree2_chk.a_hi_fall``
      - in part: not checked in the first cycle after reset
+   * - ``a_limit_falls_on_done``
+     - ``izs_tree2_chk.a_hi_limit_hold``
+     - carried
+   * - ``a_fill_behind_drain``
+     - ``izs_tree2_chk.a_fill_behind_drain``
+     - in part: the write must lie behind the drain's word, not behind a
+       whole read burst that the last round has passed
    * - ``a_compute_not_drained``, ``a_fill_hi_free``, ``a_fill_lo_free``
        (on the buffer state), ``a_write_not_computing``,
        ``a_compute_owns``, ``a_drain_owns``, ``a_tile_not_refilled``,
@@ -690,7 +697,9 @@ the rest is unchecked at the top level. 8 of the 62 properties are carried,
      - not carried
    * - ``a_drain_lower_blocked``, ``a_drain_upper_blocked``,
        ``a_drain_reads_in_window``, ``a_drain_done_in_window``,
-       ``a_drain_busy_in_window``, ``a_drain_leaves_idle``
+       ``a_drain_busy_in_window``, ``a_drain_leaves_idle``,
+       ``a_drain_passed_in_window``, ``a_drain_reads_ahead``,
+       ``a_drain_passed_rises``
      - none
      - not carried
 
