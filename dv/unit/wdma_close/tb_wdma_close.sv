@@ -276,8 +276,13 @@ module tb_wdma_close;
   int after_worst = 0;  // stall of the first beat after a close
   bit after_close = 0;
   longint data_stall = 0;
-  longint release_worst = 0;  // close or last response of a closed block to its DONE
+  longint flush_worst = 0;  // close to the last response of its block
+  int flush_worst_stream = -1;
+  longint release_worst = 0;  // that response, or the close, to the block's DONE
   int release_worst_stream = -1;
+  longint walk_stall = 0;  // stall of beats of streams that did not return, in walk 1
+  bit in_walk = 0;
+  bit returning = 0;
   longint walk_begin[2];
   longint walk_end[2];
   int returns = 0;
@@ -395,6 +400,7 @@ module tb_wdma_close;
       put_beat(held);
       stream_beats[s]++;
       data_stall += held;
+      if (in_walk && !returning) walk_stall += held;
       if (after_close) begin
         if (held > after_worst) after_worst = held;
         after_close = 0;
@@ -645,11 +651,14 @@ module tb_wdma_close;
                      e.blk, acked[b][p][slot], e.beats);
               errors++;
             end else if (e.closed) begin
-              longint wait_cycles;
-              wait_cycles = cycle - (last_b_at[b][p][slot] > e.close_at ?
-                                     last_b_at[b][p][slot] : e.close_at);
-              if (wait_cycles > release_worst) begin
-                release_worst = wait_cycles;
+              longint answered;
+              answered = last_b_at[b][p][slot] > e.close_at ? last_b_at[b][p][slot] : e.close_at;
+              if (answered - e.close_at > flush_worst) begin
+                flush_worst = answered - e.close_at;
+                flush_worst_stream = b * PASSES + p;
+              end
+              if (cycle - answered > release_worst) begin
+                release_worst = cycle - answered;
                 release_worst_stream = b * PASSES + p;
               end
             end
@@ -734,6 +743,7 @@ module tb_wdma_close;
         // walk 1: passes 1 to 5 of every beam close, as a PASS_EN change does, while pass 0 runs.
         // Every fourth beam returns at once in passes 1 to 5, as at the next activation.
         walk_begin[0] = cycle;
+        in_walk = 1;
         for (int b = 0; b < MAX_BEAMS; b++) begin
           for (int p = 1; p < PASSES; p++) send_close(b * PASSES + p);
           step(b * PASSES, fill_rounds);
@@ -741,12 +751,15 @@ module tb_wdma_close;
             for (int p = 1; p < PASSES; p++) begin
               automatic int n = 1 + int'($urandom % 10);
               first_round[b*PASSES+p] = 0;
+              returning = 1;
               for (int k = 0; k < n; k++) step(b * PASSES + p, k);
+              returning = 0;
               returns++;
             end
           end
         end
         walk_end[0] = cycle;
+        in_walk = 0;
         for (int r = 1; r <= tail_rounds; r++) begin
           for (int b = 0; b < MAX_BEAMS; b++) step(b * PASSES, fill_rounds + r);
         end
@@ -804,10 +817,11 @@ module tb_wdma_close;
              returns, walk_end[0] - walk_begin[0], MAX_BEAMS + returns, walk_end[1] - walk_begin[1]);
     $display("wdma_close: %0d closed groups, a complete group passed by at most %0d of them (bound 1), %0d order errors, %0d idle errors",
              closed_groups, passed_worst, order_errors, idle_errors);
-    $display("wdma_close: stall of the beat after a close max %0d, data beats stalled %0d cycles in all",
-             after_worst, data_stall);
-    $display("wdma_close: DONE of a closed block after its close or last response: at most %0d cycles (beam %0d pass %0d)",
-             release_worst, release_worst_stream / PASSES, release_worst_stream % PASSES);
+    $display("wdma_close: stall of the beat after a close max %0d, data beats stalled %0d cycles in all, %0d in walk 1 outside the returned streams",
+             after_worst, data_stall, walk_stall);
+    $display("wdma_close: closed block from its close to its last response at most %0d cycles (beam %0d pass %0d), from then to DONE at most %0d (beam %0d pass %0d)",
+             flush_worst, flush_worst_stream / PASSES, flush_worst_stream % PASSES, release_worst,
+             release_worst_stream / PASSES, release_worst_stream % PASSES);
     $display("wdma_close: %0d beats, %0d bursts, %0d OPEN, %0d DONE, %0d cycles", beats_sent,
              bursts_seen, open_events, done_events, cycle);
     if (errors + izs_check_pkg::failures == 0) $display("TEST PASSED");
