@@ -34,6 +34,8 @@ module tb_wdma_close;
     int pass;
     int blk;
     int pos;  // next position
+    int last_blk;  // block and position of the latest sample
+    int last_pos;
     bit have_block;
     block_t cur;
   } stream_t;
@@ -286,6 +288,7 @@ module tb_wdma_close;
   longint walk_begin[2];
   longint walk_end[2];
   int returns = 0;
+  int repeats = 0;  // second closes with no sample since the first
 
   // IDLE
   // Beats of each stream taken and acknowledged, and the count a close must see acknowledged
@@ -412,6 +415,8 @@ module tb_wdma_close;
     end
     // +PACED: trees no faster than tree1 gives them (160 cycles pass 0, 96 decimated)
     if (paced) while (cycle < tree_start + (st.pass == 0 ? 160 : 96)) @(posedge clk);
+    st.last_blk = st.blk;
+    st.last_pos = st.pos;
     st.pos++;
     if (st.pos == 1024) begin
       done_q[st.beam][st.pass].push_back(st.cur);
@@ -422,20 +427,18 @@ module tb_wdma_close;
     streams[s] = st;
   endtask
 
-  // A close token names the stream's last sample. Its close_any bit is low when that sample ended
-  // its block, as scrunch sends it. After the close the stream may return at position 0 of the
-  // block after the closed one.
+  // A close token names the stream's latest sample. Its close_any bit is low when that sample
+  // ended its block, as scrunch sends it. After the close the stream may return at position 0 of
+  // the block after the closed one.
   task automatic send_close(int s);
     stream_t st;
     int held;
-    int closed_blk;
     st = streams[s];
-    closed_blk = st.have_block ? st.blk : st.blk - 1;
     @(negedge clk);
     t1_beam = 6'(st.beam);
     t1_pass = PASS_W'(st.pass);
-    t1_blk = 32'(closed_blk);
-    t1_pos = 10'(st.pos == 0 ? 1023 : st.pos - 1);
+    t1_blk = 32'(st.last_blk);
+    t1_pos = 10'(st.last_pos);
     t1_trial = 0;
     t1_half = 0;
     t1_data = '0;
@@ -443,7 +446,7 @@ module tb_wdma_close;
     t1_start = 0;
     t1_start_cfg = 0;
     t1_close = 1;
-    t1_close_any = st.pos != 0;
+    t1_close_any = st.last_pos != 1023;
     t1_snr_thr = 0;
     t1_live_count = 0;
     put_beat(held);
@@ -469,7 +472,7 @@ module tb_wdma_close;
       st.have_block = 0;
       closes_with_data++;
     end
-    st.blk = closed_blk + 1;
+    st.blk = st.last_blk + 1;
     st.pos = 0;
     streams[s] = st;
   endtask
@@ -714,6 +717,8 @@ module tb_wdma_close;
         streams[s].pass = p;
         streams[s].blk = int'($urandom % 8);
         streams[s].have_block = 0;
+        streams[s].last_blk = streams[s].blk - 1;
+        streams[s].last_pos = 1023;
         first_round[s] = p == 0 ? 0 : fill_rounds - 1 - int'($urandom % 20);
         // some streams send their last sample at position 1,023, so the close finds no block
         if (s % 17 == 0)
@@ -765,11 +770,16 @@ module tb_wdma_close;
         end
 
         // walk 2: pass 0 of every beam and the returned passes close right behind their data,
-        // as STOP does
+        // as STOP does. Passes 1 to 5 of every fourth beam close a second time, while the writer
+        // may still be working their first close.
         walk_begin[1] = cycle;
         for (int b = 0; b < MAX_BEAMS; b++) begin
           send_close(b * PASSES);
           if (b % 4 == 0) for (int p = 1; p < PASSES; p++) send_close(b * PASSES + p);
+          if (b % 4 == 2) begin
+            for (int p = 1; p < PASSES; p++) send_close(b * PASSES + p);
+            repeats += PASSES - 1;
+          end
         end
         walk_end[1] = cycle;
       end
@@ -804,17 +814,18 @@ module tb_wdma_close;
              u_mem.protocol_errors, error_responses);
       errors++;
     end
-    if (closes != STREAMS + returns || closes_with_data < STREAMS * 3 / 4) begin
+    if (closes != STREAMS + returns + repeats || closes_with_data < STREAMS * 3 / 4) begin
       $error("%0d closes, %0d with an open block", closes, closes_with_data);
       errors++;
     end
     errors += (held_cycles != 0) + (order_errors != 0) + (wait_errors != 0) + (idle_errors != 0);
 
-    $display("wdma_close: %0d closes (%0d with an open block, %0d of returned streams), close tokens held %0d cycles in all, longest %0d (beam %0d pass %0d), bound 0",
-             closes, closes_with_data, returns, held_cycles, hold_worst,
+    $display("wdma_close: %0d closes (%0d with an open block, %0d of returned streams, %0d repeated), close tokens held %0d cycles in all, longest %0d (beam %0d pass %0d), bound 0",
+             closes, closes_with_data, returns, repeats, held_cycles, hold_worst,
              hold_worst_stream / PASSES, hold_worst_stream % PASSES);
     $display("wdma_close: walk of 320 closes and %0d returns with pass 0 running took %0d cycles, walk of %0d closes %0d cycles",
-             returns, walk_end[0] - walk_begin[0], MAX_BEAMS + returns, walk_end[1] - walk_begin[1]);
+             returns, walk_end[0] - walk_begin[0], MAX_BEAMS + returns + repeats,
+             walk_end[1] - walk_begin[1]);
     $display("wdma_close: %0d closed groups, a complete group passed by at most %0d of them (bound 1), %0d order errors, %0d idle errors",
              closed_groups, passed_worst, order_errors, idle_errors);
     $display("wdma_close: stall of the beat after a close max %0d, data beats stalled %0d cycles in all, %0d in walk 1 outside the returned streams",
