@@ -284,9 +284,14 @@ module tb_wdma_close;
   int release_worst_stream = -1;
   longint walk_stall = 0;  // stall of beats of streams that did not return, in walk 1
   bit in_walk = 0;
+  bit in_last_walk = 0;
   bit returning = 0;
   longint walk_begin[2];
   longint walk_end[2];
+  int walk_closes = 0;  // close tokens of walk 2
+  bit walk_done = 0;
+  longint walk_done_worst = 0;  // last close token of walk 2 to the DONE of a block it closed
+  int late_dones = 0;
   int returns = 0;
   int repeats = 0;  // second closes with no sample since the first
 
@@ -655,6 +660,15 @@ module tb_wdma_close;
               errors++;
             end else if (e.closed) begin
               longint answered;
+              if (e.close_at >= walk_begin[1] && walk_done) begin
+                if (cycle - walk_end[1] > walk_done_worst) walk_done_worst = cycle - walk_end[1];
+                if (cycle - walk_end[1] > 2048 * walk_closes) begin
+                  late_dones++;
+                  if (late_dones <= 5)
+                    $error("DONE of beam %0d pass %0d block %0d %0d cycles after the last close of a walk of %0d",
+                           b, p, e.blk, cycle - walk_end[1], walk_closes);
+                end
+              end
               answered = last_b_at[b][p][slot] > e.close_at ? last_b_at[b][p][slot] : e.close_at;
               if (answered - e.close_at > flush_worst) begin
                 flush_worst = answered - e.close_at;
@@ -669,7 +683,7 @@ module tb_wdma_close;
           end
         end
       end
-      wb_ready <= int'($urandom % 100) < 90;
+      wb_ready <= int'($urandom % 100) < 90 || in_last_walk;
     end
   end
 
@@ -771,8 +785,11 @@ module tb_wdma_close;
 
         // walk 2: pass 0 of every beam and the returned passes close right behind their data,
         // as STOP does. Passes 1 to 5 of every fourth beam close a second time, while the writer
-        // may still be working their first close.
+        // may still be working their first close. No sample follows, and events are taken at
+        // once, so every block of the walk must be done within 2,048 cycles per close.
         walk_begin[1] = cycle;
+        in_last_walk = 1;
+        walk_closes = closes;
         for (int b = 0; b < MAX_BEAMS; b++) begin
           send_close(b * PASSES);
           if (b % 4 == 0) for (int p = 1; p < PASSES; p++) send_close(b * PASSES + p);
@@ -782,6 +799,8 @@ module tb_wdma_close;
           end
         end
         walk_end[1] = cycle;
+        walk_closes = closes - walk_closes;
+        walk_done = 1;
       end
       begin
         while (cycle < 4000000) @(posedge clk);
@@ -818,7 +837,8 @@ module tb_wdma_close;
       $error("%0d closes, %0d with an open block", closes, closes_with_data);
       errors++;
     end
-    errors += (held_cycles != 0) + (order_errors != 0) + (wait_errors != 0) + (idle_errors != 0);
+    errors += (held_cycles != 0) + (order_errors != 0) + (wait_errors != 0) + (idle_errors != 0) +
+        (late_dones != 0);
 
     $display("wdma_close: %0d closes (%0d with an open block, %0d of returned streams, %0d repeated), close tokens held %0d cycles in all, longest %0d (beam %0d pass %0d), bound 0",
              closes, closes_with_data, returns, repeats, held_cycles, hold_worst,
@@ -826,6 +846,8 @@ module tb_wdma_close;
     $display("wdma_close: walk of 320 closes and %0d returns with pass 0 running took %0d cycles, walk of %0d closes %0d cycles",
              returns, walk_end[0] - walk_begin[0], MAX_BEAMS + returns + repeats,
              walk_end[1] - walk_begin[1]);
+    $display("wdma_close: blocks of walk 2 done at most %0d cycles after its last close, bound %0d (2,048 per close), %0d late",
+             walk_done_worst, 2048 * walk_closes, late_dones);
     $display("wdma_close: %0d closed groups, a complete group passed by at most %0d of them (bound 1), %0d order errors, %0d idle errors",
              closed_groups, passed_worst, order_errors, idle_errors);
     $display("wdma_close: stall of the beat after a close max %0d, data beats stalled %0d cycles in all, %0d in walk 1 outside the returned streams",
