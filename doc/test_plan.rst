@@ -525,6 +525,11 @@ Targets
      - Pulses of widths 1 to 256 at S/N 10 by brute-force 1/f^2
        dedispersion in NumPy. Recovery (95%) and S/N within 20%, per width
        and pass, with misses printed.
+   * - Wide candidates
+     - For the width-256 pulses of the runs named, NumPy's S/N at the
+       candidate's own trial, width and sample and its best over the
+       search's grid, beside the specified baseline and sigma at the
+       candidate (``make accuracy-cand-snr``).
    * - Baseline
      - Baseline within 0.1 sigma of ``scipy.ndimage.median_filter`` over
        the equivalent window for 99% of samples, from the second level-3

@@ -56,7 +56,8 @@ endef
 acc_pass = $(foreach part,$(call acc_seq,$(2)),$(eval $(call acc_run,p$(1)_$(part),$(1),$(part),$(2))))
 $(foreach pair,$(ACC_PASS_PARTS),$(call acc_pass,$(call acc_pass_of,$(pair)),$(call acc_parts_of,$(pair))))
 
-.PHONY: accuracy accuracy-stimulus accuracy-predict accuracy-narrow accuracy-score accuracy-baseline-twin
+.PHONY: accuracy accuracy-stimulus accuracy-predict accuracy-narrow accuracy-score accuracy-baseline-twin \
+  accuracy-cand-snr
 
 accuracy-stimulus:
 	@python3 -c "import numpy, scipy" || { echo "accuracy: numpy and scipy are required"; exit 1; }
@@ -86,6 +87,13 @@ accuracy-baseline-twin: $(ACC_DIR)/$(ACC_TWIN_RUN)/stim.hdr
 	  --per-width $(ACC_PER_WIDTH) --no-pulses > $(ACC_DIR)/gen_$(ACC_TWIN_RUN)_clean.log
 	python3 dv/accuracy/baseline.py --stim $(ACC_DIR)/$(ACC_TWIN_RUN) $(ACC_DIR)/$(ACC_TWIN_RUN)_clean \
 	  > $(ACC_DIR)/baseline_twin.txt; status=$$?; cat $(ACC_DIR)/baseline_twin.txt; exit $$status
+
+# NumPy's S/N at the candidates of the width-256 pulses of the runs given, with the specified
+# detrend's baseline and sigma there and NumPy's best over the search's grid near each pulse.
+ACC_CAND_RUNS ?= p2_1 p2_2 p3_1
+accuracy-cand-snr:
+	python3 dv/accuracy/cand_snr.py --dir $(ACC_DIR) --rtl "$(ACC_RTL_RUNS)" --decompose --grid \
+	  $(ACC_CAND_RUNS) > $(ACC_DIR)/cand_snr.txt; status=$$?; cat $(ACC_DIR)/cand_snr.txt; exit $$status
 
 # Scores whatever the runs have left, without running them.
 accuracy-score:
