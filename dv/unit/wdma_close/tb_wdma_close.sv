@@ -1,4 +1,4 @@
-// Close walks of every stream of izs_wdma behind full data traffic, at 64 beams.
+// Close walks of every stream of izs_wdma behind full data and carry traffic, at 64 beams.
 `include "izs_defs.vh"
 
 module tb_wdma_close;
@@ -11,6 +11,7 @@ module tb_wdma_close;
   localparam int PASS_W = `IZS_PASS_W;
   localparam int STREAMS = MAX_BEAMS * PASSES;
   localparam logic [ADDR_W-1:0] MEM_BASE = 40'h21_0000_0000;
+  localparam logic [ADDR_W-1:0] CARRY_BASE = MEM_BASE + MAX_BEAMS * (40'd1 << 25);
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [DATA_W-1:0] data_t;
@@ -75,7 +76,12 @@ module tb_wdma_close;
   logic wb_any_live;
   logic wb_wr_err;
   logic [15:0] wb_snr_thr;
+  logic cw_valid = 0;
   logic cw_ready;
+  logic [ADDR_W-1:0] cw_addr = 0;
+  logic [2:0] cw_beat = 0;
+  logic [DATA_W-1:0] cw_data = 0;
+  logic cw_last = 0;
   logic cwerr_valid;
   logic [5:0] cwerr_beam;
   logic [PASS_W-1:0] cwerr_pass;
@@ -146,12 +152,12 @@ module tb_wdma_close;
       .wb_any_live(wb_any_live),
       .wb_wr_err(wb_wr_err),
       .wb_snr_thr(wb_snr_thr),
-      .cw_valid(1'b0),
+      .cw_valid(cw_valid),
       .cw_ready(cw_ready),
-      .cw_addr('0),
-      .cw_beat('0),
-      .cw_data('0),
-      .cw_last(1'b0),
+      .cw_addr(cw_addr),
+      .cw_beat(cw_beat),
+      .cw_data(cw_data),
+      .cw_last(cw_last),
       .cwerr_valid(cwerr_valid),
       .cwerr_beam(cwerr_beam),
       .cwerr_pass(cwerr_pass),
@@ -482,6 +488,44 @@ module tb_wdma_close;
     streams[s] = st;
   endtask
 
+  // CARRY DRIVER
+  // Carry records of random streams, each address once, go on until the last walk ends.
+  int carries = 0;
+  int carry_acked = 0;
+  bit carry_done = 0;
+  bit carry_used[addr_t];
+
+  // Byte address of a carry record (External memory, Carry records)
+  function automatic addr_t carry_addr(int beam, int pass, int trial);
+    addr_t a = CARRY_BASE + addr_t'(beam) * (addr_t'(1) << 20);
+    if (pass == 0) a += addr_t'(trial) * 256;
+    else a += addr_t'(pass + 1) * (addr_t'(1) << 17) + addr_t'(trial - 512) * 256;
+    return a;
+  endfunction
+
+  task automatic send_carry();
+    addr_t base;
+    do begin
+      int pass = $urandom % PASSES;
+      base = carry_addr($urandom % MAX_BEAMS, pass, pass == 0 ? $urandom % 1024 : 512 + $urandom % 512);
+    end while (carry_used.exists(base));
+    carry_used[base] = 1;
+    for (int beat = 0; beat < 8; beat++) begin
+      data_t d = random_beat();
+      @(negedge clk);
+      cw_valid = 1;
+      cw_addr = base;
+      cw_beat = 3'(beat);
+      cw_data = d;
+      cw_last = beat == 7;
+      image[base+addr_t'(beat*32)] = d;
+      @(posedge clk);
+      while (!cw_ready) @(posedge clk);
+      cw_valid <= 0;
+    end
+    carries++;
+  endtask
+
   // CLOSE HOLD MONITOR
   // Block closes: t1_ready is high in every cycle with a close token on offer.
   always @(posedge clk) begin
@@ -559,7 +603,7 @@ module tb_wdma_close;
         if (!image.exists(a) || (wstrb != '1)) begin
           bad_beats++;
           if (bad_beats <= 5) $error("beat to %h is no word the testbench sent", a);
-        end else if (w_beat > 0) begin
+        end else if (w_beat > 0 && a < CARRY_BASE) begin
           addr_t row0;
           addr_t row;
           row0 = w_addr_q[0] & ~addr_t'(63);
@@ -583,7 +627,9 @@ module tb_wdma_close;
         a   = aw_q.pop_front() & ~addr_t'(63);
         len = aw_len_q.pop_front();
         if (bresp != 2'b00) error_responses++;
-        if (!row_owner.exists(a)) begin
+        if (a >= CARRY_BASE) begin
+          carry_acked++;
+        end else if (!row_owner.exists(a)) begin
           $error("response to a burst at %h, no row the testbench wrote", a);
           errors++;
         end else begin
@@ -803,10 +849,18 @@ module tb_wdma_close;
         walk_done = 1;
       end
       begin
+        while (!walk_done) begin
+          repeat (100 + $urandom % 200) @(posedge clk);
+          send_carry();
+        end
+        carry_done = 1;
+      end
+      begin
         while (cycle < 4000000) @(posedge clk);
         $fatal(1, "watchdog: driver still running after %0d cycles", cycle);
       end
     join_any
+    while (!carry_done) @(posedge clk);
     while (!queues_empty() || aw_q.size() != 0 || owed != 0) begin
       @(posedge clk);
       if (cycle > 4000000) $fatal(1, "watchdog: events still due after %0d cycles", cycle);
@@ -824,8 +878,9 @@ module tb_wdma_close;
         errors++;
       end
     end
-    if (u_mem.wr_beats != beats_sent) begin
-      $error("%0d beats written to memory, %0d sent", u_mem.wr_beats, beats_sent);
+    if (u_mem.wr_beats != beats_sent + 8 * carries || carry_acked != carries) begin
+      $error("%0d beats written to memory, %0d sent with %0d carry records, %0d of them answered",
+             u_mem.wr_beats, beats_sent, carries, carry_acked);
       errors++;
     end
     if (bad_beats != 0 || u_mem.protocol_errors != 0 || error_responses != 0) begin
@@ -855,8 +910,8 @@ module tb_wdma_close;
     $display("wdma_close: closed block from its close to its last response at most %0d cycles (beam %0d pass %0d), from then to DONE at most %0d (beam %0d pass %0d)",
              flush_worst, flush_worst_stream / PASSES, flush_worst_stream % PASSES, release_worst,
              release_worst_stream / PASSES, release_worst_stream % PASSES);
-    $display("wdma_close: %0d beats, %0d bursts, %0d OPEN, %0d DONE, %0d cycles", beats_sent,
-             bursts_seen, open_events, done_events, cycle);
+    $display("wdma_close: %0d beats, %0d bursts, %0d carry records, %0d OPEN, %0d DONE, %0d cycles",
+             beats_sent, bursts_seen, carries, open_events, done_events, cycle);
     if (errors + izs_check_pkg::failures == 0) $display("TEST PASSED");
     else
       $fatal(1, "TEST FAILED with %0d errors and %0d assertion failures", errors,
