@@ -17,7 +17,20 @@ export SDC_FILE = $(PROJECT_DIR)/syn/izs_top.sdc
 RAM_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
              fakeram7_256x32 fakeram7_128x64 fakeram_512x8
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+# The macro tables end at an input transition of 227 ps, and the libraries set no limit on their
+# input pins, so repair and the slew check hold those pins to no limit of their own and the
+# timing past the edge is extrapolated. The layout reads copies with the edge as the limit of
+# every input pin (syn/macro_slew_libs.tcl), and the final report counts the macro input pins
+# over it. The copies are made once, on the first use of the list, when the platform folder is
+# known. SDC can set a slew limit only on the design, a clock or a port, and a design limit would
+# hold every cell input to 227 ps as well.
+export MACRO_SLEW_EDGE = 227
+MACRO_LIB_DIR = $(or $(WORK_HOME),.)/macro_libs
+MACRO_SOURCE_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+MACRO_SLEW_SCRIPT = tclsh $(PROJECT_DIR)/syn/macro_slew_libs.tcl $(MACRO_LIB_DIR) $(MACRO_SLEW_EDGE)
+macro_slew_libs = $(eval macro_slew_libs := $(shell $(MACRO_SLEW_SCRIPT) $(MACRO_SOURCE_LIBS)))$(if \
+  $(filter 0,$(.SHELLSTATUS)),,$(error macro libraries with input slew limits not written))$(macro_slew_libs)
+export ADDITIONAL_LIBS = $(macro_slew_libs)
 # A 10 um halo leaves channels for the wide data buses of the RAM macros, because with 2 um
 # global routing of the write packer stopped on congestion at the macro edges.
 export MACRO_PLACE_HALO = 10 10

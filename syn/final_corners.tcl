@@ -19,6 +19,45 @@ puts $stream "capacitance_violations $cap_count"
 puts $stream [format "slew_worst_slack %.2f" [sta::max_slew_check_slack]]
 report_check_types -max_slew -max_capacitance -violators > $::env(REPORTS_DIR)/6_slew.rpt
 
+# RAM MACRO INPUTS
+# Every input pin of a RAM macro is held to the edge of the macro tables, apart from the limits
+# that the libraries carry, so a library without them still shows here. Slews are in the
+# measure of the macro libraries, as in the slew check.
+set macro_edge $::env(MACRO_SLEW_EDGE)
+set rams [get_cells -hierarchical -filter "is_memory == 1"]
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    incr macros
+  }
+}
+set macro_pins 0
+set macro_over 0
+set macro_worst 0.0
+set over_stream [open $::env(REPORTS_DIR)/6_macro_slew.rpt w]
+set ram_pins {}
+if { [llength $rams] > 0 } {
+  set ram_pins [get_pins -of_objects $rams -filter "direction == input"]
+}
+foreach pin $ram_pins {
+  incr macro_pins
+  set slew [get_property $pin slew_max]
+  if { $slew > $macro_worst } {
+    set macro_worst $slew
+  }
+  if { $slew > $macro_edge } {
+    incr macro_over
+    puts $over_stream [format "%s %.1f" [get_full_name $pin] $slew]
+  }
+}
+close $over_stream
+puts $stream "macro_instances $macros"
+puts $stream "ram_instances [llength $rams]"
+puts $stream "macro_input_pins $macro_pins"
+puts $stream [format "macro_input_edge %.1f" $macro_edge]
+puts $stream "macro_input_slew_over $macro_over"
+puts $stream [format "macro_input_slew_worst %.1f" $macro_worst]
+
 # ROUTING
 # A signal net with two pins or more and no wire counts as unrouted.
 set unrouted 0
