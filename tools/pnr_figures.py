@@ -122,8 +122,11 @@ def block_figures(build, block):
             row[f"{match.group(1)}_setup"] = float(match.group(2))
             row[f"{match.group(1)}_hold"] = float(match.group(3))
         for key in ("cells", "area", "unrouted_nets", "slew_violations", "capacitance_violations",
-                    "slew_worst_slack"):
+                    "slew_worst_slack", "macro_instances", "ram_instances", "macro_input_pins",
+                    "macro_input_edge", "macro_input_slew_over", "macro_input_slew_worst"):
             row[key] = float(field(corners, rf"^{key} (\S+)", "6_corners.rpt"))
+        macro_over = read(base / "reports" / "asap7" / block / "base" / "6_macro_slew.rpt")
+        row["macro_violators"] = [line.strip() for line in macro_over.splitlines() if line.strip()]
         violators = read(base / "reports" / "asap7" / block / "base" / "6_slew.rpt")
         row["violators"] = [" ".join(line.split()) for line in violators.splitlines()
                             if "VIOLATED" in line]
@@ -162,6 +165,17 @@ def block_figures(build, block):
             problems.append(f"{key} {row[key]:.0f}")
     for line in row.get("violators", [])[:5]:
         problems.append(f"over limit: {line}")
+    # Every macro is a RAM, and a RAM input slew past the edge of its tables fails like any
+    # other slew.
+    if row.get("macro_instances") != row.get("ram_instances"):
+        problems.append(f"macros {row.get('macro_instances')} but RAMs {row.get('ram_instances')}, "
+                        "so some macro inputs were not counted")
+    if row.get("macro_input_slew_over", 0) != 0:
+        problems.append(f"RAM macro input pins over the {row['macro_input_edge']:.0f} ps table edge "
+                        f"{row['macro_input_slew_over']:.0f} of {row['macro_input_pins']:.0f}, "
+                        f"worst {row['macro_input_slew_worst']:.1f} ps")
+    for line in row.get("macro_violators", [])[:5]:
+        problems.append(f"RAM input over the table edge: {line}")
     if row.get("eqcheck") not in (None, 0):
         problems.append(f"eqcheck exit {row['eqcheck']}")
     if row.get("reset") not in (None, "PASS"):
@@ -174,7 +188,7 @@ def block_figures(build, block):
 def pnr_main(build, blocks, netlist_tests):
     status = 0
     header = ("block    commit          cells   area_um2  WC_setup  WC_hold  BC_setup  BC_hold"
-              "  slew(worst ps)  drc  unrouted  eqcheck  reset  layout_s")
+              "  slew(worst ps)  ram_in(worst ps)  drc  unrouted  eqcheck  reset  layout_s")
     print(header)
     details = []
     for block in blocks:
@@ -187,10 +201,13 @@ def pnr_main(build, blocks, netlist_tests):
         slew = "-"
         if row.get("slew_violations") is not None and row.get("slew_worst_slack") is not None:
             slew = f"{row['slew_violations']:.0f} ({row['slew_worst_slack']:.1f})"
+        ram_in = "-"
+        if row.get("macro_input_slew_over") is not None:
+            ram_in = f"{row['macro_input_slew_over']:.0f} ({row['macro_input_slew_worst']:.1f})"
         print(f"{block:8s} {row.get('commit') or '-':14s} {show('cells', '{:6.0f}')} "
               f"{show('area', '{:10.1f}')} "
               f"{show('WC_setup', '{:9.1f}')} {show('WC_hold', '{:8.1f}')} "
-              f"{show('BC_setup', '{:9.1f}')} {show('BC_hold', '{:8.1f}')} {slew:>15s} "
+              f"{show('BC_setup', '{:9.1f}')} {show('BC_hold', '{:8.1f}')} {slew:>15s} {ram_in:>17s} "
               f"{show('drc', '{:4d}')} {show('unrouted_nets', '{:9.0f}')} "
               f"{show('eqcheck', '{:8d}')}  {row.get('reset') or '-':5s} {row.get('seconds') or '-':>9s}")
         for problem in problems:
