@@ -7,6 +7,7 @@ PERF_SELF := $(lastword $(MAKEFILE_LIST))
 # beat.
 SEED ?= 1
 BUILD ?= build
+PERF_TIMER ?= /usr/bin/time
 PERF_DIR ?= $(BUILD)/perf
 PERF_MEASURE_FIRST ?= 1
 PERF_MEASURE_BLOCKS ?= 2
@@ -56,27 +57,94 @@ PERF_STOP_PLUSARGS = +PULSES=$(PERF_PULSES) +CAND_READY_PCT=100 +ACTIVE_BEAMS=$(
   +PASS_EN=111111 +STOP_FRAME=$(PERF_STOP_FRAME) +WRITE_LATENCY=$(PERF_WRITE_LATENCY) \
   $(if $(PERF_STOP_FRAME_CYCLES),+FRAME_CYCLES=$(PERF_STOP_FRAME_CYCLES))
 
+# BEAM SCHEDULE RUN SETTINGS
+# 64 beams with all six passes. BEAMS falls to 32 at native boundary 1,024 and returns to 64
+# at boundary 2,048, and the remap table changes at boundary 3,072, each through a COMMIT 256
+# frames ahead. Spectra follow the beam count in force. Every job whose last spectrum comes
+# before frame 4,096 is measured, the blocks closed by the decrease among them. Reads are
+# answered 400 to 800 cycles after the address and writes 400 to 800 cycles after the last
+# beat. Eight more pulses go into the first pass-0 blocks of the added beams.
+PERF_SCHEDULE_DIR ?= $(BUILD)/perf_beams
+PERF_SCHEDULE_BEAMS ?= 64
+PERF_SCHEDULE_LOW ?= 32
+PERF_SCHEDULE_DOWN ?= 1024
+PERF_SCHEDULE_UP ?= 2048
+PERF_SCHEDULE_REMAP ?= 3072
+PERF_SCHEDULE_END ?= 4096
+PERF_SCHEDULE_PULSES ?= 8
+PERF_SCHEDULE_FRAME_CYCLES ?=
+PERF_SCHEDULE_PLUSARGS = +OUT=$(PERF_SCHEDULE_DIR) +PULSES=$(PERF_PULSES) \
+  +CAND_READY_PCT=$(PERF_CAND_READY_PCT) +ACTIVE_BEAMS=$(PERF_SCHEDULE_BEAMS) +PASS_EN=111111 \
+  +BEAMS_LOW=$(PERF_SCHEDULE_LOW) +BEAMS_DOWN=$(PERF_SCHEDULE_DOWN) +BEAMS_UP=$(PERF_SCHEDULE_UP) \
+  +REMAP_FRAME=$(PERF_SCHEDULE_REMAP) +MEASURE_END=$(PERF_SCHEDULE_END) \
+  +ADDED_PULSES=$(PERF_SCHEDULE_PULSES) +READ_LATENCY=400 +READ_JITTER=400 +WRITE_LATENCY=400 \
+  $(if $(PERF_SCHEDULE_FRAME_CYCLES),+FRAME_CYCLES=$(PERF_SCHEDULE_FRAME_CYCLES))
+
+# STEADY LOAD RUN SETTINGS
+# The full-load run measured over native blocks 33 and 34, after every pass of every beam has
+# had a whole block. It runs about 1.1 G cycles, so it is built under Verilator with
+# PERF_THREADS threads (below).
+PERF_STEADY_DIR ?= $(BUILD)/perf_steady
+PERF_STEADY_FIRST ?= 33
+PERF_STEADY_PLUSARGS = +OUT=$(PERF_STEADY_DIR) +MEASURE_FIRST=$(PERF_STEADY_FIRST) \
+  +MEASURE_BLOCKS=$(PERF_MEASURE_BLOCKS) +PULSES=$(PERF_PULSES) +CAND_READY_PCT=$(PERF_CAND_READY_PCT) \
+  +ACTIVE_BEAMS=$(PERF_BEAMS) +PASS_EN=$(PERF_PASS_EN) $(if $(PERF_FRAMES),+FRAMES=$(PERF_FRAMES)) \
+  +WRITE_LATENCY=$(PERF_WRITE_LATENCY)
+
 ifndef sim_test
 include tools/flow.mk
 endif
+
+# MULTITHREADED VERILATOR BUILD
+# vperf-NAME runs a perf setting on a Verilator build with PERF_THREADS threads, at -O2 and
+# with no tuning to the build machine. Each thread count has its own build folder. Output is
+# line buffered, so the log shows the progress lines as they come.
+PERF_THREADS ?= 4
+PERF_VLT_DIR = $(BUILD)/vlt/perf_threads$(PERF_THREADS)
+PERF_VLT_OPTIONS = --binary --timing --assert -Wno-fatal --x-initial unique --threads $(PERF_THREADS) \
+  --build-jobs $(PERF_THREADS) -MAKEFLAGS OPT_FAST=-O2
+
+# $(1) test name, $(2) plusargs
+define perf_vlt_test
+vperf-$(1):
+	@mkdir -p $$(PERF_VLT_DIR) $$(BUILD)/results $$(BUILD)/logs
+	@verilator $$(PERF_VLT_OPTIONS) -f dv/perf/tb_perf.f --top-module tb_perf -Mdir $$(PERF_VLT_DIR) \
+	  -o sim > $$(BUILD)/logs/$(1).vlt.build.log 2>&1 || \
+	  { echo "FAIL $(1) (Verilator build, $$(BUILD)/logs/$(1).vlt.build.log)"; exit 1; }
+	@stdbuf -oL $$(PERF_VLT_DIR)/sim +verilator+seed+$$(SEED) +verilator+rand+reset+2 +SEED=$$(SEED) \
+	  $(2) > $$(BUILD)/logs/$(1).log 2>&1; rc=$$$$?; \
+	if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' $$(BUILD)/logs/$(1).log; then \
+	  echo PASS > $$(BUILD)/results/$(1).result; echo "PASS $(1) (Verilator)"; \
+	else \
+	  echo FAIL > $$(BUILD)/results/$(1).result; \
+	  echo "FAIL $(1) (Verilator, rc $$$$rc, $$(BUILD)/logs/$(1).log)"; exit 1; \
+	fi
+endef
 
 $(eval $(call sim_test,perf_full,dv/perf/tb_perf.f,tb_perf,$(PERF_PLUSARGS)))
 $(eval $(call sim_test,perf_fence,dv/perf/tb_perf.f,tb_perf,$(PERF_FENCE_PLUSARGS)))
 $(eval $(call sim_test,perf_stop,dv/perf/tb_perf.f,tb_perf,+OUT=$(PERF_STOP_DIR) $(PERF_STOP_PLUSARGS)))
 $(eval $(call sim_test,perf_stop_passes,dv/perf/tb_perf.f,tb_perf,+OUT=$(PERF_STOP_PASSES_DIR) \
   $(PERF_STOP_PLUSARGS) +DISABLE_FRAME=$(PERF_STOP_DISABLE_FRAME)))
+$(eval $(call sim_test,perf_beams,dv/perf/tb_perf.f,tb_perf,$(PERF_SCHEDULE_PLUSARGS)))
+$(eval $(call perf_vlt_test,perf_beams,$(PERF_SCHEDULE_PLUSARGS)))
+$(eval $(call perf_vlt_test,perf_steady,$(PERF_STEADY_PLUSARGS)))
 
 # The figures are cut from the log, so a run that ends early still shows what it measured.
-# $(1) test name, $(2) output folder, $(3) tables the run must leave there
+# The peak memory is that of the largest process of the run.
+# $(1) test name, $(2) output folder, $(3) tables the run must leave there, $(4) vperf to run
+# the test on the Verilator build
 define perf_report
 	@mkdir -p $(2) && rm -f $(2)/jobs.txt $(2)/fence.txt $(2)/drain.txt $(2)/figures.txt
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -f $(PERF_SELF) test-$(1) SEED=$(SEED) BUILD=$(BUILD) || status=1; \
+	$(PERF_TIMER) -f '%M' -o $(2)/peak_kb.txt \
+	  $(MAKE) --no-print-directory -f $(PERF_SELF) $(or $(4),test)-$(1) SEED=$(SEED) BUILD=$(BUILD) || status=1; \
 	log=$(BUILD)/logs/$(1).log; \
 	grep -q '^=== perf figures' $$log || { echo "$(1): no figures in $$log"; status=1; }; \
 	sed -n '/^=== perf figures/,$$p' $$log > $(2)/figures.txt; \
 	sed -n '1,/^=== perf figures/p' $$log | grep -E '^(MISSED|ERROR)' >> $(2)/figures.txt; \
 	echo "wall time $$(( $$(date +%s) - start )) s" >> $(2)/figures.txt; \
+	echo "peak memory $$(tail -n 1 $(2)/peak_kb.txt 2> /dev/null) KB" >> $(2)/figures.txt; \
 	cat $(2)/figures.txt; \
 	for table in $(3); do \
 	  [ -s $(2)/$$table.txt ] || { echo "$(1): no $$table table"; status=1; }; \
@@ -85,7 +153,7 @@ define perf_report
 	exit $$status
 endef
 
-.PHONY: perf perf-fence perf-stop perf-stop-passes
+.PHONY: perf perf-fence perf-stop perf-stop-passes perf-beams perf-beams-vlt perf-steady
 
 perf:
 	$(call perf_report,perf_full,$(PERF_DIR),jobs fence)
@@ -98,3 +166,12 @@ perf-stop:
 
 perf-stop-passes:
 	$(call perf_report,perf_stop_passes,$(PERF_STOP_PASSES_DIR),jobs fence drain)
+
+perf-beams:
+	$(call perf_report,perf_beams,$(PERF_SCHEDULE_DIR),jobs fence)
+
+perf-beams-vlt:
+	$(call perf_report,perf_beams,$(PERF_SCHEDULE_DIR),jobs fence,vperf)
+
+perf-steady:
+	$(call perf_report,perf_steady,$(PERF_STEADY_DIR),jobs fence,vperf)

@@ -125,8 +125,20 @@ module tb_perf;
   logic [PASSES-1:0] pass_en = '1;
   longint frame_cycles = NATIVE_FRAME_CYCLES;
   longint stop_frame = -1;  // frames sent before STOP, -1 for a run without STOP
+  longint frames_limit;
   longint disable_frame = -1;  // boundary at which passes 1 to 5 are disabled, -1 for none
   bit stop_mode = 0;
+
+  // BEAM SCHEDULE
+  // BEAMS falls to beams_low at one native boundary and returns to active_beams at a later
+  // one, and the remap table changes at a third. Spectra follow the count in force.
+  longint beams_down_frame = -1;
+  longint beams_up_frame = -1;
+  longint remap_frame = -1;
+  int beams_low = 32;
+  longint measure_end = -1;  // jobs whose last spectrum comes before this frame are measured
+  int added_pulses = 0;  // pulses in the first pass-0 blocks of the added beams
+  bit schedule_mode = 0;
 
   izs_tb_axi_mem memory;
   longint cycle = 0;
@@ -418,6 +430,12 @@ module tb_perf;
     bit done;
     bit shed;
     bit measured;
+    bit flags_known;  // summary fields below come from the beam schedule
+    bit partial;
+    bit cfg_edge;
+    int live;
+    bit added;  // first block of a beam added by BEAMS
+    bit removed;  // last block of a beam before its removal, whole or closed
   } job_t;
 
   job_t jobs[longint];
@@ -429,6 +447,7 @@ module tb_perf;
   longint shed_summaries = 0;
   longint shed_blocks = 0;
   int group_candidates = 0;
+  logic [127:0] group_records[$];  // candidates of the group, kept for the pulse check
   longint last_block[MAX_BEAMS][PASSES];
   int measured_first = 1;
   int measured_blocks = 2;
@@ -470,6 +489,12 @@ module tb_perf;
     job.done = 0;
     job.shed = 0;
     job.measured = measured;
+    job.flags_known = 0;
+    job.partial = 0;
+    job.cfg_edge = 0;
+    job.live = 0;
+    job.added = 0;
+    job.removed = 0;
     return job;
   endfunction
 
@@ -482,8 +507,9 @@ module tb_perf;
 
   function automatic void job_done(int beam, int pass, longint block, bit shed, bit [7:0] flags);
     longint key = job_key(beam, pass, block);
+    bit partial;
     if (!jobs.exists(key)) begin
-      if (stop_mode)
+      if (stop_mode || schedule_mode)
         fail($sformatf(
              "summary of beam %0d pass %0d block %0d, which holds no sample by its close",
              beam,
@@ -496,7 +522,18 @@ module tb_perf;
       fail($sformatf("second summary for beam %0d pass %0d block %0d", beam, pass, block));
       return;
     end
-    if (!shed && flags[`IZS_FLAG_PARTIAL] != partial_expected(beam, pass, block, jobs[key].vend))
+    partial = jobs[key].flags_known ? jobs[key].partial :
+        partial_expected(beam, pass, block, jobs[key].vend);
+    if (!shed && jobs[key].flags_known && flags[`IZS_FLAG_CFG_EDGE] != jobs[key].cfg_edge)
+      fail($sformatf(
+           "summary of beam %0d pass %0d block %0d has CFG_EDGE %0d, expected %0d",
+           beam,
+           pass,
+           block,
+           flags[`IZS_FLAG_CFG_EDGE],
+           jobs[key].cfg_edge
+           ));
+    if (!shed && flags[`IZS_FLAG_PARTIAL] != partial)
       fail($sformatf(
            "summary of beam %0d pass %0d block %0d has PARTIAL %0d with valid end %0d",
            beam,
@@ -539,6 +576,7 @@ module tb_perf;
       if (!rec[`IZS_FLAG_SUMMARY]) begin
         candidate_count++;
         group_candidates++;
+        if (added_pulses > 0) group_records.push_back(rec);
       end else if (rec[`IZS_FLAG_SHED]) begin
         longint first;
         int count;
@@ -576,7 +614,9 @@ module tb_perf;
                  ));
           last_block[beam][pass] = block;
           job_done(beam, pass, block, 0, rec[`IZS_REC_FLAGS]);
+          if (schedule_mode) check_summary(rec);
         end
+        group_records.delete();
       end
     end
   end
@@ -625,6 +665,175 @@ module tb_perf;
       end
     measured_open = measured_total;
   endtask
+
+  // BEAM SCHEDULE JOBS
+  // Each (beam, pass) is followed through its spans of presence. A span starts with a data
+  // start of type start, gets a configuration start at the remap change and ends at the
+  // decrease that removes its beam. The span of a return whose first sample falls in a block
+  // closed with samples begins at position 0 of the next block.
+  localparam int START_NONE = 0;
+  localparam int START_NEW = 1;
+  localparam int START_CFG = 2;
+
+  typedef struct {
+    int first;  // first and last written position
+    int last;
+    int start_kind;
+    int start_pos;
+    bit closed;
+  } span_block_t;
+
+  int remap_row[CHANNELS];  // table of the remap change
+  int live_before;
+  int live_after;
+  longint added_first_end[MAX_BEAMS][PASSES];  // last frame of an added beam's first block
+
+  function automatic int frame_beams(longint frame);
+    if (schedule_mode && frame >= beams_down_frame && (beams_up_frame < 0 || frame < beams_up_frame))
+      return beams_low;
+    return active_beams;
+  endfunction
+
+  function automatic int live_rows(int rows[CHANNELS]);
+    bit seen[1024];
+    int count = 0;
+    foreach (seen[r]) seen[r] = 0;
+    foreach (rows[c])
+      if (!seen[rows[c]]) begin
+        seen[rows[c]] = 1;
+        count++;
+      end
+    return count;
+  endfunction
+
+  function automatic void mark_start(ref span_block_t blocks[longint], input longint k, input int c,
+                                     input int kind);
+    longint block = (k + c) >> 10;
+    blocks[block].start_kind = kind;
+    blocks[block].start_pos = int'((k + c) & (BLOCK - 1));
+  endfunction
+
+  task automatic expect_schedule_jobs();
+    for (int beam = 0; beam < active_beams; beam++)
+      for (int pass = 0; pass < PASSES; pass++) begin
+        span_block_t blocks[longint];
+        longint span_from[$];
+        longint span_to[$];  // -1 for a span still open at the end
+        longint closed_block = -1;
+        longint removed_block = -1;
+        longint added_block = -1;
+        int c = izs_model_pkg::block_phase(beam, pass);
+        int phase = izs_model_pkg::sample_phase(beam, pass);
+        added_first_end[beam][pass] = -1;
+        if (!pass_en[pass]) continue;
+        span_from.push_back(0);
+        if (beam >= beams_low) begin
+          span_to.push_back(beams_down_frame);
+          if (beams_up_frame >= 0) begin
+            span_from.push_back(beams_up_frame);
+            span_to.push_back(-1);
+          end
+        end else span_to.push_back(-1);
+
+        // Written positions, data starts and closes
+        foreach (span_from[i]) begin
+          longint first = izs_model_pkg::start_sample(span_from[i], beam, pass);
+          longint last = izs_model_pkg::last_sample(span_to[i] < 0 ? frames_limit : span_to[i],
+                                                    beam, pass);
+          longint first_block, last_block;
+          if (((first + c) >> 10) == closed_block) first = (closed_block + 1) * BLOCK - c;
+          first_block = (first + c) >> 10;
+          if (i > 0) begin
+            added_block = first_block;
+            added_first_end[beam][pass] = (((first_block + 1) * BLOCK - c - 1) << pass) + phase +
+                (longint'(1) << pass) - 1;
+          end
+          if (last < first) continue;
+          last_block = (last + c) >> 10;
+          for (longint m = first_block; m <= last_block; m++) begin
+            span_block_t blk;
+            blk.first = m == first_block ? int'((first + c) & (BLOCK - 1)) : 0;
+            blk.last = m == last_block ? int'((last + c) & (BLOCK - 1)) : BLOCK - 1;
+            blk.start_kind = START_NONE;
+            blk.start_pos = 0;
+            blk.closed = 0;
+            blocks[m] = blk;
+          end
+          mark_start(blocks, first, c, START_NEW);
+          if (remap_frame > span_from[i] && (span_to[i] < 0 || remap_frame < span_to[i])) begin
+            longint k = izs_model_pkg::start_sample(remap_frame, beam, pass);
+            if (k > first && k <= last) mark_start(blocks, k, c, START_CFG);
+          end
+          if (span_to[i] >= 0) removed_block = last_block;
+          if (span_to[i] >= 0 && blocks[last_block].last != BLOCK - 1) begin
+            blocks[last_block].closed = 1;
+            closed_block = last_block;
+          end
+        end
+
+        // One job per block that is closed or whole
+        foreach (blocks[m]) begin
+          span_block_t blk = blocks[m];
+          int vend = blk.closed ? BLOCK + blk.last : FULL_VEND;
+          int vstart = 0;
+          int kind = START_NONE;
+          longint k_first, k_last, last_frame;
+          job_t job;
+          if (!blk.closed && blk.last != BLOCK - 1) continue;
+          if (blk.start_kind != START_NONE) begin
+            vstart = BLOCK + blk.start_pos;
+            kind = blk.start_kind;
+          end else if (blocks.exists(m - 1) && blocks[m-1].start_kind != START_NONE) begin
+            vstart = blocks[m-1].start_pos;
+            kind = blocks[m-1].start_kind;
+          end
+          k_first = m * BLOCK - c + (blk.start_kind != START_NONE ? blk.start_pos : blk.first);
+          k_last = m * BLOCK - c + blk.last;
+          last_frame = (k_last << pass) + phase + (longint'(1) << pass) - 1;
+          job = new_job(last_frame, vend, blk.closed ? CLOSE_PASSES : CLOSE_WHOLE,
+                        last_frame < measure_end);
+          job.flags_known = 1;
+          job.partial = vend < FULL_VEND || (vstart > 0 && kind == START_NEW);
+          job.cfg_edge = vstart > 0 && kind == START_CFG;
+          job.live = remap_frame >= 0 && (k_first << pass) + phase >= remap_frame ? live_after :
+              live_before;
+          job.added = m == added_block;
+          job.removed = m == removed_block;
+          jobs[job_key(beam, pass, m)] = job;
+          if (job.measured) measured_total++;
+        end
+      end
+    measured_open = measured_total;
+  endtask
+
+  // Summary fields that the schedule gives
+  function automatic void check_summary(logic [127:0] rec);
+    int beam = rec[`IZS_REC_BEAM];
+    int pass = rec[`IZS_REC_PASS];
+    longint block = rec[`IZS_REC_BLOCK];
+    longint key = job_key(beam, pass, block);
+    longint sample = longint'($signed(rec[`IZS_REC_SAMPLE]));
+    if (!jobs.exists(key) || !jobs[key].flags_known) return;
+    if (sample != izs_model_pkg::block_first_sample(beam, pass, block))
+      fail($sformatf(
+           "summary of beam %0d pass %0d block %0d gives sample %0d, block starts at %0d",
+           beam,
+           pass,
+           block,
+           sample,
+           izs_model_pkg::block_first_sample(beam, pass, block)
+           ));
+    if (rec[`IZS_REC_LIVE] != jobs[key].live)
+      fail($sformatf(
+           "summary of beam %0d pass %0d block %0d counts %0d live rows, expected %0d",
+           beam,
+           pass,
+           block,
+           rec[`IZS_REC_LIVE],
+           jobs[key].live
+           ));
+    check_targets(beam, pass, block);
+  endfunction
 
   // TILE PERIODS LEFT AT STOP
   // Jobs without a summary at STOP, counted whole when already running, by close kind
@@ -707,6 +916,64 @@ module tb_perf;
     end
   endtask
 
+  // Pulses in the first pass-0 block of added beams, each wholly inside the block with its
+  // sweep, so that its job must report it.
+  typedef struct {
+    int pulse;
+    int beam;
+    longint block;
+    bit found;
+  } target_t;
+  target_t targets[$];
+
+  task automatic make_added_pulses();
+    int added = active_beams - beams_low;
+    for (int n = 0; n < added_pulses && pulses.size() < MAX_PULSES; n++) begin
+      pulse_t pulse;
+      target_t target;
+      real amp;
+      pulse.beam = beams_low + (n * added) / added_pulses;
+      pulse.dm = $urandom_range(100, 900);
+      pulse.width = 1 << $urandom_range(0, 4);
+      pulse.start = beams_up_frame + pulse.dm + 16 +
+          longint'($urandom_range(0, BLOCK - pulse.dm - pulse.width - 32));
+      amp = 15.0 * 12.0 / $sqrt(768.0 * pulse.width);
+      pulse.amp = amp < 1.0 ? 1 : int'($floor(amp + 0.5));
+      for (int c = 0; c < CHANNELS; c++)
+      pulse_lag[pulses.size()][c] = int'($floor(pulse.dm * (1.0 - sweep[c]) + 0.5));
+      target.pulse = pulses.size();
+      target.beam  = pulse.beam;
+      target.block = beams_up_frame / BLOCK;
+      target.found = 0;
+      pulses.push_back(pulse);
+      targets.push_back(target);
+    end
+  endtask
+
+  // A target is found by a candidate of its job whose boxcar overlaps the pulse at the lowest
+  // channel, give or take two samples.
+  function automatic void check_targets(int beam, int pass, longint block);
+    foreach (targets[n]) begin
+      pulse_t pulse = pulses[targets[n].pulse];
+      if (pass != 0 || targets[n].beam != beam || targets[n].block != block) continue;
+      foreach (group_records[i]) begin
+        longint first = longint'(group_records[i][`IZS_REC_SAMPLE]);
+        longint span = longint'(1) << group_records[i][`IZS_REC_WIDTH];
+        if (first <= pulse.start + pulse.width + 1 && first + span - 1 >= pulse.start - 2)
+          targets[n].found = 1;
+      end
+      if (!targets[n].found)
+        fail($sformatf(
+             "pulse of beam %0d at frame %0d (DM %0d, width %0d) has no candidate in pass-0 block %0d",
+             beam,
+             pulse.start,
+             pulse.dm,
+             pulse.width,
+             block
+             ));
+    end
+  endfunction
+
   function automatic void add_pulses(longint frame, int beam, ref logic [7:0] bytes[CHANNELS]);
     foreach (pulses[n]) begin
       pulse_t pulse = pulses[n];
@@ -734,11 +1001,10 @@ module tb_perf;
   // Frame f starts at cycle start + f x frame_cycles and its spectra go out back to back in
   // increasing beam order, 48 beats each.
   longint stream_start;
-  longint frames_limit;
 
   task automatic send_frame(longint frame);
     logic [127:0] beats[BEATS];
-    for (int beam = 0; beam < active_beams; beam++) begin
+    for (int beam = 0; beam < frame_beams(frame); beam++) begin
       for (int n = 0; n < BEATS; n++) beats[n] = pool[$urandom_range(0, POOL-1)];
       if (beam_has_pulse(frame, beam)) begin
         logic [7:0] bytes[CHANNELS];
@@ -1054,8 +1320,9 @@ module tb_perf;
     $display("%0d beams, passes %6b, SNR_THR 8.0, 1/f^2 remap, %0d frames of %0d cycles sent",
              active_beams, pass_en, final_frames, frame_cycles);
     $display(
-        "memory read latency %0d cycles (jitter %0d), write response %0d to %0d cycles after the last beat, ready AW %0d%% W %0d%% AR %0d%%, valid R %0d%% B %0d%%, sink ready %0d%%",
-        memory.latency, memory.jitter, memory.write_latency, 2 * memory.write_latency,
+        "memory read latency %0d to %0d cycles, write response %0d to %0d cycles after the last beat, ready AW %0d%% W %0d%% AR %0d%%, valid R %0d%% B %0d%%, sink ready %0d%%",
+        memory.latency, memory.latency + memory.jitter, memory.write_latency,
+        2 * memory.write_latency,
         memory.aw_ready_pct, memory.w_ready_pct, memory.ar_ready_pct, memory.r_valid_pct,
         memory.b_valid_pct, cand_ready_run);
     if (hold_from >= 0)
@@ -1069,6 +1336,14 @@ module tb_perf;
     if (stop_mode) begin
       $display("STOP run: every job of the run is measured, up to the blocks that STOP%s closes",
                disable_frame >= 0 ? " or the PASS_EN boundary" : "");
+    end else if (schedule_mode) begin
+      $display(
+          "BEAMS %0d to %0d at frame %0d, %0d to %0d at frame %0d, remap change at frame %0d",
+          active_beams, beams_low, beams_down_frame, beams_low, active_beams, beams_up_frame,
+          remap_frame);
+      $display(
+          "measured: every job whose last spectrum comes before frame %0d; utilization windows: native blocks %0d to %0d",
+          measure_end, first, last - 1);
     end else begin
       $display(
           "warm-up: native blocks 0 to %0d; measured: native blocks %0d to %0d (frames %0d to %0d)",
@@ -1148,6 +1423,7 @@ module tb_perf;
     end
     if (worst > LATENCY_TARGET)
       missed($sformatf("latency %.3f block periods (target %.1f)", worst, LATENCY_TARGET));
+    if (schedule_mode) report_schedule();
 
     $display("");
     $display("whole run: %0d records, %0d candidates, %0d summaries (%0d SHED, %0d blocks)",
@@ -1158,6 +1434,74 @@ module tb_perf;
     $display("  spectrum beats stalled %0d, bursts outside the memory map %0d", spec_stalls,
              map_errors);
     report_fence();
+  endtask
+
+  // BEAM SCHEDULE REPORT
+  task automatic report_schedule();
+    int removed = 0, removed_done = 0, closed = 0;
+    int cfg_jobs = 0, cfg_done = 0;
+    int found = 0;
+    real closed_worst = 0.0;
+    real added_worst = 0.0;
+    int added[PASSES], added_done[PASSES];
+    longint end_low[PASSES], end_high[PASSES];
+    foreach (added[p]) begin
+      added[p] = 0;
+      added_done[p] = 0;
+      end_low[p] = -1;
+      end_high[p] = -1;
+    end
+    foreach (jobs[key]) begin
+      job_t job = jobs[key];
+      real latency = -1.0;
+      bit out = job.done && !job.shed;
+      if (out && job.last_frame < frames_sent)
+        latency = ratio(job.done_cycle - tlast_cycle[job.last_frame][key_beam(key)], BLOCK_CYCLES);
+      if (job.removed) begin
+        removed++;
+        if (job.close != CLOSE_WHOLE) closed++;
+        if (out) removed_done++;
+        if (latency > closed_worst) closed_worst = latency;
+      end
+      if (job.cfg_edge && job.measured) begin
+        cfg_jobs++;
+        if (out) cfg_done++;
+      end
+      if (job.added && job.measured) begin
+        added[key_pass(key)]++;
+        if (out) added_done[key_pass(key)]++;
+        if (latency > added_worst) added_worst = latency;
+      end
+    end
+    for (int beam = beams_low; beam < active_beams; beam++)
+      for (int p = 0; p < PASSES; p++) begin
+        longint last = added_first_end[beam][p];
+        if (last < 0) continue;
+        if (end_low[p] < 0 || last < end_low[p]) end_low[p] = last;
+        if (last > end_high[p]) end_high[p] = last;
+      end
+    foreach (targets[n]) if (targets[n].found) found++;
+
+    $display("");
+    $display("beam schedule");
+    $display(
+        "  last blocks of the removed beams at frame %0d: %0d (%0d closed early, %0d whole), %0d with own summary, latency at most %.3f",
+        beams_down_frame, removed, closed, removed - closed, removed_done, closed_worst);
+    $display("  first blocks of the %0d added beams, measured and with own summary, by pass:",
+             active_beams - beams_low);
+    for (int p = 0; p < PASSES; p++)
+      $display("    pass %0d: %0d measured, %0d with own summary (their last frames %0d to %0d)", p,
+               added[p], added_done[p], end_low[p], end_high[p]);
+    $display("  latency of the added beams' first blocks at most %.3f", added_worst);
+    $display("  measured jobs with CFG_EDGE from the remap change: %0d, %0d with own summary",
+             cfg_jobs, cfg_done);
+    $display("  live rows %0d before the remap change and %0d after it", live_before, live_after);
+    $display("  pulses in the added beams' first pass-0 blocks: %0d, %0d found", targets.size(),
+             found);
+    if (closed == 0) missed("no block closed by the BEAMS decrease");
+    if (found != targets.size())
+      fail($sformatf("%0d of %0d pulses in the added beams' first blocks not found",
+                     targets.size() - found, targets.size()));
   endtask
 
   // Final counters with the sink held, so that record counts match the port exactly
@@ -1177,6 +1521,11 @@ module tb_perf;
              ));
     if (snaps[SNAP_END].value[`IZS_CNT_MISSING] != 0)
       fail($sformatf("CNT_MISSING %0d with every beam sent", snaps[SNAP_END].value[`IZS_CNT_MISSING]
+           ));
+    if (schedule_mode && snaps[SNAP_END].value[`IZS_CNT_BAD_BEAM] != 0)
+      fail($sformatf(
+           "CNT_BAD_BEAM %0d with every frame sent at the BEAMS in force",
+           snaps[SNAP_END].value[`IZS_CNT_BAD_BEAM]
            ));
     if (snaps[SNAP_END].value[`IZS_CNT_CAND] != candidate_count)
       fail($sformatf(
@@ -1198,29 +1547,27 @@ module tb_perf;
            ));
   endtask
 
-  // PASS DISABLE
-  // The COMMIT is dated by FRAME_LO, which must read the same frame, not on a boundary,
-  // before and after it. It then activates at the next boundary.
-  task automatic disable_passes();
-    logic [31:0] count_before, count_after, status;
-    logic [PASSES-1:0] kept = pass_en & PASSES'(1);
-    reg_read(`IZS_REG_FRAME_LO, count_before);
-    reg_write(`IZS_REG_PASS_EN, 32'(kept));
+  // COMMITS WHILE RUNNING
+  // A COMMIT is dated by FRAME_LO, which must read the same frame, not on a boundary, before
+  // the shadow writes and after the COMMIT. It then activates at the next boundary.
+  task automatic commit_dated(input longint boundary, input string what,
+                              input logic [31:0] count_before);
+    logic [31:0] count_after, status;
     reg_write(`IZS_REG_CMD, `IZS_CMD_COMMIT);
     reg_read(`IZS_REG_FRAME_LO, count_after);
     reg_read(`IZS_REG_STATUS, status);
-    $display("[%0d] COMMIT of PASS_EN %6b at frame count %0d", cycle, kept, count_after);
+    $display("[%0d] COMMIT of %s at frame count %0d", cycle, what, count_after);
     if (!status[1])
       fail($sformatf("STATUS %h: COMMIT_PENDING clear after a COMMIT while RUNNING", status));
     if (count_before != count_after || count_before % BLOCK == 0)
       fail($sformatf(
            "COMMIT not dated: FRAME_LO %0d before it and %0d after", count_before, count_after));
-    else if ((longint'(count_before) + BLOCK - 1) / BLOCK * BLOCK != disable_frame)
+    else if ((longint'(count_before) + BLOCK - 1) / BLOCK * BLOCK != boundary)
       fail($sformatf(
-           "COMMIT at frame count %0d activates after boundary %0d", count_before, disable_frame));
+           "COMMIT at frame count %0d activates after boundary %0d", count_before, boundary));
   endtask
 
-  task automatic check_activation();
+  task automatic check_activation(longint boundary);
     logic [31:0] status, irq_status;
     reg_read(`IZS_REG_STATUS, status);
     reg_read(`IZS_REG_IRQ_STATUS, irq_status);
@@ -1229,8 +1576,49 @@ module tb_perf;
            "STATUS %h, IRQ_STATUS %h after boundary %0d: the COMMIT did not activate",
            status,
            irq_status,
-           disable_frame
+           boundary
            ));
+    reg_write(`IZS_REG_IRQ_STATUS, 32'(1) << `IZS_IRQ_COMMIT_DONE);
+  endtask
+
+  // PASS DISABLE
+  task automatic disable_passes();
+    logic [31:0] count_before;
+    logic [PASSES-1:0] kept = pass_en & PASSES'(1);
+    reg_read(`IZS_REG_FRAME_LO, count_before);
+    reg_write(`IZS_REG_PASS_EN, 32'(kept));
+    commit_dated(disable_frame, $sformatf("PASS_EN %6b", kept), count_before);
+  endtask
+
+  // BEAM SCHEDULE COMMITS
+  // The new remap table is written 64 frames before its COMMIT, when no COMMIT is pending.
+  task automatic schedule_commits(longint frame);
+    logic [31:0] count_before;
+    if (frame == remap_frame - DISABLE_LEAD - 64) begin
+      for (int c = 0; c < CHANNELS; c++)
+        reg_write(`IZS_REG_REMAP_BASE + 16'(4 * c), remap_row[c]);
+      $display("[%0d] remap table of the change written", cycle);
+    end
+    if (frame == beams_down_frame - DISABLE_LEAD) begin
+      reg_read(`IZS_REG_FRAME_LO, count_before);
+      reg_write(`IZS_REG_BEAMS, beams_low);
+      commit_dated(beams_down_frame, $sformatf("BEAMS %0d", beams_low), count_before);
+    end
+    if (frame == beams_up_frame - DISABLE_LEAD) begin
+      reg_read(`IZS_REG_FRAME_LO, count_before);
+      reg_write(`IZS_REG_BEAMS, active_beams);
+      commit_dated(beams_up_frame, $sformatf("BEAMS %0d", active_beams), count_before);
+    end
+    if (frame == remap_frame - DISABLE_LEAD) begin
+      reg_read(`IZS_REG_FRAME_LO, count_before);
+      commit_dated(remap_frame, "the remap table", count_before);
+    end
+  endtask
+
+  task automatic schedule_checks(longint frame);
+    if (frame == beams_down_frame + 16) check_activation(beams_down_frame);
+    if (frame == beams_up_frame + 16) check_activation(beams_up_frame);
+    if (frame == remap_frame + 16) check_activation(remap_frame);
   endtask
 
   // STOP AND DRAIN
@@ -1305,8 +1693,16 @@ module tb_perf;
     void'($value$plusargs("HOLD_CYCLES=%d", hold_cycles));
     void'($value$plusargs("STOP_FRAME=%d", stop_frame));
     void'($value$plusargs("DISABLE_FRAME=%d", disable_frame));
+    void'($value$plusargs("BEAMS_DOWN=%d", beams_down_frame));
+    void'($value$plusargs("BEAMS_UP=%d", beams_up_frame));
+    void'($value$plusargs("BEAMS_LOW=%d", beams_low));
+    void'($value$plusargs("REMAP_FRAME=%d", remap_frame));
+    void'($value$plusargs("ADDED_PULSES=%d", added_pulses));
     cand_ready_run = cand_ready_pct;
     stop_mode = stop_frame >= 0;
+    schedule_mode = beams_down_frame >= 0;
+    measure_end = longint'(measured_first + measured_blocks) * BLOCK;
+    if (schedule_mode) void'($value$plusargs("MEASURE_END=%d", measure_end));
     if (active_beams < 1 || active_beams > MAX_BEAMS)
       $fatal(1, "ACTIVE_BEAMS %0d outside 1 to %0d", active_beams, MAX_BEAMS);
     if (pass_en == 0) $fatal(1, "PASS_EN enables no pass");
@@ -1323,13 +1719,30 @@ module tb_perf;
           disable_frame
       );
 
+    if (schedule_mode) begin
+      longint boundaries[$];
+      boundaries = '{beams_down_frame, beams_up_frame, remap_frame};
+      if (stop_mode || disable_frame >= 0)
+        $fatal(1, "BEAMS_DOWN runs without STOP_FRAME and DISABLE_FRAME");
+      if (beams_low < 1 || beams_low >= active_beams)
+        $fatal(1, "BEAMS_LOW %0d outside 1 to %0d", beams_low, active_beams - 1);
+      foreach (boundaries[i])
+        if (boundaries[i] >= 0 && (boundaries[i] < BLOCK || boundaries[i] % BLOCK != 0))
+          $fatal(1, "frame %0d of the beam schedule is not a native boundary after frame 0",
+                 boundaries[i]);
+      if (beams_up_frame >= 0 && beams_up_frame <= beams_down_frame)
+        $fatal(1, "BEAMS_UP %0d comes before BEAMS_DOWN %0d", beams_up_frame, beams_down_frame);
+      if (remap_frame == beams_down_frame || remap_frame == beams_up_frame)
+        $fatal(1, "REMAP_FRAME %0d shares a boundary with a BEAMS change", remap_frame);
+      if (added_pulses > 0 && beams_up_frame < 0) $fatal(1, "ADDED_PULSES needs BEAMS_UP");
+    end
     if (stop_mode) begin
       frames_limit = stop_frame;
       if (!$value$plusargs("MAX_CYCLES=%d", max_cycles))
         max_cycles = (frames_limit + 64) * frame_cycles + longint'((DRAIN_WAIT + 1.0) * BLOCK_CYCLES);
     end else begin
       // Enough frames to cover the measured blocks and their latency target
-      frames_limit = longint'(measured_first + measured_blocks + 2) * BLOCK;
+      frames_limit = measure_end + 2 * BLOCK;
       void'($value$plusargs("FRAMES=%d", frames_limit));
       if (!$value$plusargs("MAX_CYCLES=%d", max_cycles))
         max_cycles = (frames_limit + 64) * frame_cycles;
@@ -1339,13 +1752,21 @@ module tb_perf;
 
     make_tables();
     make_pulses(frames_limit, pulses_per_block);
-    if (stop_mode) expect_stop_jobs();
+    if (schedule_mode) begin
+      for (int c = 0; c < CHANNELS; c++) remap_row[c] = int'($floor(1023.0 * (1.0 - sweep[c])));
+      live_before = live_rows(sweep_row);
+      live_after  = live_rows(remap_row);
+      make_added_pulses();
+      expect_schedule_jobs();
+    end else if (stop_mode) expect_stop_jobs();
     else expect_measured_jobs();
 
     memory = new(axi, rif);
     memory.latency = 400;
     memory.jitter = 0;
     memory.write_latency = 400;
+    void'($value$plusargs("READ_LATENCY=%d", memory.latency));
+    void'($value$plusargs("READ_JITTER=%d", memory.jitter));
     memory.aw_ready_pct = 80;
     memory.w_ready_pct = 85;
     memory.ar_ready_pct = 80;
@@ -1371,6 +1792,7 @@ module tb_perf;
     if (stop_mode) reg_write(`IZS_REG_IRQ_ENABLE, 32'(1) << `IZS_IRQ_STOPPED);
     reg_write(`IZS_REG_CMD, `IZS_CMD_COMMIT);
     reg_write(`IZS_REG_CMD, `IZS_CMD_RUN);
+    reg_write(`IZS_REG_IRQ_STATUS, 32'(1) << `IZS_IRQ_COMMIT_DONE);
     reg_read(`IZS_REG_STATUS, status);
     if (!status[0]) fail($sformatf("STATUS %h after RUN", status));
     $display("[%0d] RUN: %0d beams, passes %6b, %0d pulses, up to %0d frames, %0d %s jobs", cycle,
@@ -1399,9 +1821,11 @@ module tb_perf;
           end
         join_none
       if (disable_frame >= 0 && frame == disable_frame - DISABLE_LEAD) disable_passes();
+      if (schedule_mode) schedule_commits(frame);
       send_frame(frame);
       frames_sent = frame + 1;
-      if (disable_frame >= 0 && frame == disable_frame + 16) check_activation();
+      if (disable_frame >= 0 && frame == disable_frame + 16) check_activation(disable_frame);
+      if (schedule_mode) schedule_checks(frame);
       if (frame % 64 == 63) begin
         $display(
             "[%0d] frame %0d, %0d records, %0d summaries, %0d measured jobs open, R %0d W %0d beats",
@@ -1415,7 +1839,7 @@ module tb_perf;
       if (stop_mode) continue;
 
       // The measured blocks are sent: wait for their jobs, at most the latency target
-      if (frame + 1 == longint'(measured_first + measured_blocks) * BLOCK)
+      if (frame + 1 == measure_end)
         deadline = cycle + longint'(LATENCY_TARGET * BLOCK_CYCLES) + 1000;
       if (deadline >= 0 && measured_open == 0 && snaps.exists(measured_first + measured_blocks + 1))
         break;
