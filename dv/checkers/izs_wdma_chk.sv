@@ -6,7 +6,7 @@ module izs_wdma_chk #(
     parameter int PACK_DEPTH = 1792,
     parameter int PACK_AW = 11,
     parameter int EVENT_W = 93,
-    parameter int STREAMS = 48
+    parameter int STREAMS = 64
 ) (
     input logic               clk,
     input logic               rst_n,
