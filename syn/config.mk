@@ -67,6 +67,12 @@ export SLEW_MARGIN = 10
 ifeq ($(DESIGN_NAME),izs_tree2)
 export SLEW_MARGIN = 20
 endif
+# With registered inputs izs_tree1 ended one pin 8.3 ps over the slew limit at WC with the 10%
+# margin, on 84 um of wire behind an OR5x1, which the sizing of long-wire drivers leaves alone.
+# It takes 15%, which that sizing also uses as its threshold.
+ifeq ($(DESIGN_NAME),izs_tree1)
+export SLEW_MARGIN = 15
+endif
 # izs_tree2 repairs its wires past 200 um before global routing (syn/long_wire_repair.tcl), and
 # met the slew limits with 14.7 ps to spare. izs_tree1 ended 65 pins over the slew limit, up to
 # 56.3 ps, and 39.5 ps short of setup at WC with that repair, which changed 5,233 of its nets.
