@@ -267,7 +267,9 @@ Back to back at full fill and drain rate, a whole tile turns around in its
 compute time (5,156 cycles in ``tree2_stream``, 5,656 before the fill
 ahead). With the back end's 1,181.5 cycles per round and the read latency,
 the upper fill trails the last round, which starts about 3,500 cycles into
-the drain.
+the drain. In the STOP drain of ``make perf-stop`` the design takes 5,664
+cycles per tile period that the model counts, with tree2 busy 90.6% of the
+drain.
 
 Carry fence
 -----------

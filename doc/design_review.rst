@@ -37,7 +37,7 @@ results.
      - Each row bank is four sub-banks interleaved by sample index, read and
        write cycles alternate, and the shifted upper stream is realigned
        from the previous word.
-     - ``tree2_stream`` (5,136 compute cycles per tile, tile period 5,656), ``make perf`` for tree2 utilization at full load
+     - ``tree2_stream`` (5,136 compute cycles per tile, tile period 5,156), ``make perf`` for tree2 utilization at full load
    * - R2
      - At 64 beams with all passes, every eighth frame needs four trees per
        beam, 640 cycles per 491.5-cycle slot. The backlog reaches 20 spectra
@@ -136,10 +136,12 @@ results.
      - The drain frees the upper half of a shared buffer only in its last
        round, so a tile turns around in 5,400 to 5,800 cycles, not 5,120.
      - moderate
-     - Accepted. tree2 load is about 51% and the budget says so. The RTL
-       fills the upper half only after the last round, about 6,400 to 6,550
-       cycles a tile back to back (architecture notes, Back end).
-     - ``tree2_stream``, ``make perf``
+     - tree2 counts the upper read bursts that the last round has read, and
+       rdma fills them while the drain runs. At full fill and drain rate a
+       tile turns around in its compute time. At the back end's round time
+       the upper fill still trails the last round (architecture notes,
+       Back end).
+     - ``tree2_stream`` (tile period 5,156), ``tree2_vend``, ``make perf``
    * - R14
      - Frame k carries beams 0 to 40, beams 0 to 49 of frame k + 1 are
        lost, and beams 50 to 63 of k + 1 join frame k. Every later sample
@@ -359,6 +361,7 @@ results.
      - ``tree2_vend``, ``tree2_vend_random`` (tile cycles against valid
        length), ``rdma_vend``, ``back_short``, ``top_model_selftest`` (the
        model's count of tile periods), ``top_stop_six``; ``make perf-stop``
-       (STOPPING 1.496 periods beside 7,564 tile periods left, one record at
-       1.501, a miss) and ``make perf-stop-passes`` (1.397 periods beside
-       7,064, 256 spectra dropped at the change, a miss)
+       (STOPPING 1.327 periods beside 7,548 tile periods left, records at
+       most 1.334) and ``make perf-stop-passes`` (1.397 periods beside
+       7,064, 256 spectra dropped at the change, a miss, before the job
+       hand-over)

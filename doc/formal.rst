@@ -241,6 +241,15 @@ candidate unit, ``formal-sched-bmc`` (24 s), ``formal-rdma-ids`` (73 s) and
 ``formal-rdma-place`` (86 s) and the eight ``formal_sva_sched_*`` and
 ``formal_sva_rdma_*`` tests passed again.
 
+After the upper fill behind the last drain round, ``formal-tree2-prove``
+(12 s), ``formal-tree2-cover`` (7 s), ``formal-tree2-core`` (11 s),
+``formal-tree2-drain`` (4 s), ``formal-rdma-ids`` (39 s) and
+``formal-rdma-place`` (55 s) passed, and so did the two
+``formal_sva_tree2_*`` and the two ``formal_sva_rdma_*`` tests. With the
+round end on an equal compare, ``formal-tree2-drain`` did not finish within
+its 400 s, because the monotone count then rests on the word never passing
+the round's last word.
+
 The last whole run of ``make formal``, on the final RTL inside ``.ci/run``
 beside the simulator, mutant and coverage steps, passed all 15 proof tasks
 and all 15 simulation forms in 676 s. The longest task, ``ram_d12``, took
