@@ -362,6 +362,6 @@ results.
        length), ``rdma_vend``, ``back_short``, ``top_model_selftest`` (the
        model's count of tile periods), ``top_stop_six``; ``make perf-stop``
        (STOPPING 1.327 periods beside 7,548 tile periods left, records at
-       most 1.334) and ``make perf-stop-passes`` (1.397 periods beside
-       7,064, 256 spectra dropped at the change, a miss, before the job
-       hand-over)
+       most 1.334) and ``make perf-stop-passes`` (1.233 periods beside
+       7,048, records at most 1.234, 256 spectra dropped at the change, a
+       miss)
