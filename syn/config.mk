@@ -41,7 +41,7 @@ export PLACE_DENSITY ?= 0.60
 # With six passes, global routing of izs_tree1 and izs_tree2 stopped on congestion between
 # macros, so both are placed less densely. The 116 delay-line macros of izs_tree1 also set a
 # die of 925 um at 40% utilization, with a clock tree of up to 937 ps, and a smaller die
-# shortens it. izs_tree1 still misses setup at WC on input paths padded for hold.
+# shortens it.
 ifeq ($(DESIGN_NAME),izs_tree1)
 export PLACE_DENSITY = 0.50
 export CORE_UTILIZATION = 50
@@ -97,8 +97,8 @@ export HOLD_SLACK_MARGIN = 15
 endif
 # The global-route estimate puts the clock of izs_wdma and izs_scrunch 90 to 140 ps later than
 # extraction does, so input paths padded for hold then miss setup at WC. Timing repair aims at
-# 150 ps of setup slack in both. izs_scrunch still misses hold at BC by a fraction of a ps, and a
-# hold margin of 20 ps made it worse.
+# 150 ps of setup slack in both. izs_scrunch met hold at BC only once its inputs were registered,
+# and a hold margin of 20 ps had made it worse.
 ifneq ($(filter $(DESIGN_NAME),izs_wdma izs_scrunch),)
 export SETUP_SLACK_MARGIN = 150
 endif
