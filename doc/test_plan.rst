@@ -520,8 +520,8 @@ Targets
      - 64 beams, all passes, two consecutive native blocks, 400-cycle
        latency, random backpressure. No drop and no shed, engine
        utilization from the busy counters, and record latency against 1.5
-       block periods. This run sends 4,097 frames (about 129 M cycles) and
-       runs outside CI.
+       block periods. This run sends at least 4,097 frames (about 129 M
+       cycles) and runs outside CI.
    * - Beam count and remap under load (``make perf-beams``)
      - 64 beams, all passes, reads and writes answered after 400 to 800
        cycles, random backpressure. ``BEAMS`` falls to 32 at native
@@ -535,8 +535,9 @@ Targets
        the added beams end after frame 5,000 and are not reached.
    * - Steady load (``make perf-steady``)
      - The full-load run measured over native blocks 33 and 34, after every
-       pass of every beam has had a whole block. It needs about 1.1 G cycles
-       and runs on a Verilator build with ``PERF_THREADS`` threads.
+       pass of every beam has had a whole block. It sends at least 36,865 frames
+       (about 1.16 G cycles). ``make perf-steady-vlt`` runs it on a
+       Verilator build with ``PERF_THREADS`` threads.
    * - Accuracy
      - Pulses of widths 1 to 256 at S/N 10 by brute-force 1/f^2
        dedispersion in NumPy. Recovery (95%) and S/N within 20%, per width

@@ -59,8 +59,8 @@ PERF_STOP_PLUSARGS = +PULSES=$(PERF_PULSES) +CAND_READY_PCT=100 +ACTIVE_BEAMS=$(
 
 # BEAM SCHEDULE RUN SETTINGS
 # 64 beams with all six passes. BEAMS falls to 32 at native boundary 1,024 and returns to 64
-# at boundary 2,048, and the remap table changes at boundary 3,072, each through a COMMIT 256
-# frames ahead. Spectra follow the beam count in force. Every job whose last spectrum comes
+# at boundary 2,048, and the remap table moves every channel to an even row at boundary 3,072,
+# each through a COMMIT 256 frames ahead. Spectra follow the beam count in force. Every job whose last spectrum comes
 # before frame 4,096 is measured, the blocks closed by the decrease among them. Reads are
 # answered 400 to 800 cycles after the address and writes 400 to 800 cycles after the last
 # beat. Eight more pulses go into the first pass-0 blocks of the added beams.
@@ -82,8 +82,8 @@ PERF_SCHEDULE_PLUSARGS = +OUT=$(PERF_SCHEDULE_DIR) +PULSES=$(PERF_PULSES) \
 
 # STEADY LOAD RUN SETTINGS
 # The full-load run measured over native blocks 33 and 34, after every pass of every beam has
-# had a whole block. It runs about 1.1 G cycles, so it is built under Verilator with
-# PERF_THREADS threads (below).
+# had a whole block. It sends at least 36,865 frames (1.16 G cycles). perf-steady runs it in the
+# simulator and perf-steady-vlt on the Verilator build below.
 PERF_STEADY_DIR ?= $(BUILD)/perf_steady
 PERF_STEADY_FIRST ?= 33
 PERF_STEADY_PLUSARGS = +OUT=$(PERF_STEADY_DIR) +MEASURE_FIRST=$(PERF_STEADY_FIRST) \
@@ -127,6 +127,7 @@ $(eval $(call sim_test,perf_stop,dv/perf/tb_perf.f,tb_perf,+OUT=$(PERF_STOP_DIR)
 $(eval $(call sim_test,perf_stop_passes,dv/perf/tb_perf.f,tb_perf,+OUT=$(PERF_STOP_PASSES_DIR) \
   $(PERF_STOP_PLUSARGS) +DISABLE_FRAME=$(PERF_STOP_DISABLE_FRAME)))
 $(eval $(call sim_test,perf_beams,dv/perf/tb_perf.f,tb_perf,$(PERF_SCHEDULE_PLUSARGS)))
+$(eval $(call sim_test,perf_steady,dv/perf/tb_perf.f,tb_perf,$(PERF_STEADY_PLUSARGS)))
 $(eval $(call perf_vlt_test,perf_beams,$(PERF_SCHEDULE_PLUSARGS)))
 $(eval $(call perf_vlt_test,perf_steady,$(PERF_STEADY_PLUSARGS)))
 
@@ -153,7 +154,8 @@ define perf_report
 	exit $$status
 endef
 
-.PHONY: perf perf-fence perf-stop perf-stop-passes perf-beams perf-beams-vlt perf-steady
+.PHONY: perf perf-fence perf-stop perf-stop-passes perf-beams perf-beams-vlt perf-steady \
+  perf-steady-vlt
 
 perf:
 	$(call perf_report,perf_full,$(PERF_DIR),jobs fence)
@@ -174,4 +176,7 @@ perf-beams-vlt:
 	$(call perf_report,perf_beams,$(PERF_SCHEDULE_DIR),jobs fence,vperf)
 
 perf-steady:
+	$(call perf_report,perf_steady,$(PERF_STEADY_DIR),jobs fence)
+
+perf-steady-vlt:
 	$(call perf_report,perf_steady,$(PERF_STEADY_DIR),jobs fence,vperf)

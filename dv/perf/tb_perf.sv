@@ -1753,7 +1753,8 @@ module tb_perf;
     make_tables();
     make_pulses(frames_limit, pulses_per_block);
     if (schedule_mode) begin
-      for (int c = 0; c < CHANNELS; c++) remap_row[c] = int'($floor(1023.0 * (1.0 - sweep[c])));
+      // Even rows only after the change, so that the live-row count changes with the table
+      for (int c = 0; c < CHANNELS; c++) remap_row[c] = sweep_row[c] & ~1;
       live_before = live_rows(sweep_row);
       live_after  = live_rows(remap_row);
       make_added_pulses();
