@@ -60,10 +60,11 @@ PERF_STOP_PLUSARGS = +PULSES=$(PERF_PULSES) +CAND_READY_PCT=100 +ACTIVE_BEAMS=$(
 # BEAM SCHEDULE RUN SETTINGS
 # 64 beams with all six passes. BEAMS falls to 32 at native boundary 1,024 and returns to 64
 # at boundary 2,048, and the remap table moves every channel to an even row at boundary 3,072,
-# each through a COMMIT 256 frames ahead. Spectra follow the beam count in force. Every job whose last spectrum comes
-# before frame 4,096 is measured, the blocks closed by the decrease among them. Reads are
-# answered 400 to 800 cycles after the address and writes 400 to 800 cycles after the last
-# beat. Eight more pulses go into the first pass-0 blocks of the added beams.
+# each through a COMMIT 256 frames ahead. Spectra follow the beam count in force. Every job
+# whose last spectrum comes before frame 4,096 is measured, the blocks closed by the decrease
+# among them. Reads are answered 400 to 800 cycles after the address and writes 400 to 800
+# cycles after the last beat. Eight more pulses go into the first pass-0 blocks of the added
+# beams.
 PERF_SCHEDULE_DIR ?= $(BUILD)/perf_beams
 PERF_SCHEDULE_BEAMS ?= 64
 PERF_SCHEDULE_LOW ?= 32
