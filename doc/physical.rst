@@ -35,10 +35,18 @@ with every wire past 200 um taken as a violation (``syn/long_wire_repair.tcl``).
 timing repair of global routing, ``izs_tree1`` gives about twice the drive to each buffer and
 inverter whose net reaches the slew margin on the global-route estimate
 (``syn/long_wire_drivers.tcl``).
+The RAM macro libraries characterize input transitions up to 227 ps, the edge of their
+tables, but give their input pins no slew limit. The layout therefore reads copies of them
+(``syn/macro_slew_libs.tcl``) with that edge as the limit of every input pin, so repair
+buffers a macro input like any other pin over its limit. An SDC limit can be set only on the
+design, a clock or a port, and a design limit would hold every cell to 227 ps too. Synthesis
+and equivalence read the platform libraries.
 ``syn/final_corners.tcl`` runs at the end of the flow on the extracted parasitics and writes
 the worst setup and hold slack at each corner, the unrouted nets, slew and load violations
-with the worst slew slack and the pins over their limit, and the cell count and area without
-fillers and taps.
+with the worst slew slack and the pins over their limit, the RAM input pins over the edge of
+the macro tables with the worst of their slews, and the cell count and area without fillers
+and taps. A call fails when a RAM input pin is over the edge, and the ``Slew`` column of the
+tables below counts RAM input pins from commit ``3a441bf`` on.
 
 Targets
 -------
@@ -464,6 +472,85 @@ violation. The others miss as follows, each after two attempts in the layout set
   the end, or arrays of a power of two.
 
 The layout of release 1.0 in the table before is on the four-pass RTL.
+
+Layout after the closure fixes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fixes that followed the six-pass layout changed the RTL of ``izs_wdma`` (closes taken at
+once, stream rows), ``izs_sched`` (stream rows), ``izs_tree1`` and ``izs_scrunch`` (input
+register slices, the delay-line read register of tree1), ``izs_rdma``, ``izs_tree2`` and
+``izs_detrend`` (the job hand-over and the fill ahead of the drain) and the record stream of
+``izs_cand`` (stream rows of its SHED counters). Per-stream arrays now have MAX_BEAMS x 8 rows
+indexed {beam, pass}, and the elaboration check warns of no read past an array's end. The calls
+below ran on 22 December, one call of ``make pnr PD_BLOCKS=BLOCK`` per unit at ``PD_THREADS`` 2
+or 3, beside other calls, the perf and accuracy runs and a CI run, at a load of 10 to 31 on 8
+cores. Memory is the largest process or the largest sampled sum over the call's processes,
+whichever is larger.
+
+The first table holds the calls on the new RTL of each unit. They ran before the limit on RAM
+macro inputs, so their ``Slew`` column does not count RAM input pins.
+
+=========== ===== ======== ======== =========== ======== ======= ======== ======= ============ =========== ===== ======= ======
+Block       Beams Commit   Cells    Area um^2   WC setup WC hold BC setup BC hold Slew         Equivalence Reset Time, s Memory
+=========== ===== ======== ======== =========== ======== ======= ======== ======= ============ =========== ===== ======= ======
+izs_sched   8     a1fbca2    40,549     8,141.2     52.4    60.0    512.3    15.0 0            proved      pass      175 1.0 GB
+izs_wdma    8     4f4267d    65,159   165,640.6    131.0    59.7    500.3     7.8 0            proved      pass      632 2.8 GB
+izs_scrunch 64    267e12b    71,929   216,450.7     20.8    58.0    771.7    11.6 0            proved      pass      513 2.8 GB
+izs_tree1   8     681bab0   224,932   348,324.1    -94.3     6.3    705.6   -28.6 0            proved      pass    1,502 5.8 GB
+izs_tree1   8     37e9967   223,605   348,096.2    178.4    26.3    693.8     9.8 1 (8.3 ps)   proved      pass    2,082 6.2 GB
+izs_tree1   8     c1198c3   222,357   348,243.5    104.9    54.9    631.1    15.5 0            proved      pass    1,774 6.2 GB
+=========== ===== ======== ======== =========== ======== ======= ======== ======= ============ =========== ===== ======= ======
+
+- ``izs_sched`` and ``izs_wdma`` are now proved by the direct equivalence job, in 43 s and 16 s.
+  Their stream arrays of a power of two were the cause of the earlier missing answers, since
+  the same units on the old RTL still get no answer (second table).
+- ``izs_sched`` keeps 52.4 ps at WC, against 243.9 ps before. Its worst path runs from the
+  writer's event input ``wb_blk`` through the job-slot lookup of the hard shed to
+  ``tc_valid_reg``, and the job-slot arrays that the lookup reads grew from 192 to 256 entries.
+- ``izs_scrunch`` met every check in its first call. Every ``ing_*`` input now ends at a register
+  of the input slice, and the worst WC path (``scr_ready`` to the output queue pointer, +20.8
+  ps) is hold padding with no logic on it.
+- The first ``izs_tree1`` call had ``izs_skid`` on its input. The skid's valid input enables every
+  data register, so the hold padding of the data inputs landed on the valid's path as well
+  (-94.3 ps at WC). BC hold missed by 28.6 ps at a pin of the pair queue macro. The slice was
+  then written out in ``izs_tree1.v`` with data registers that load on internal state alone,
+  which met setup and hold and left one pin 8.3 ps over its slew limit on 84 um of wire behind
+  an ``OR5x1``, a gate that the driver sizing of ``syn/long_wire_drivers.tcl`` does not touch. A
+  slew margin of 15% for ``izs_tree1`` (third call) met every check, with 6.1 ps of slew slack
+  left. The BC hold slack at the pair queue pin moved between -28.6 and +15.5 ps over the three
+  calls with no change near it, so a later call can miss there by a few ps. The delay-line read
+  path is not among the worst paths of any of the three calls. Its own slack was not extracted.
+- ``izs_rdma``, ``izs_tree2``, ``izs_detrend`` and ``izs_cand`` have not been laid out on their
+  new RTL.
+
+The second table holds the calls with the limit on RAM macro inputs (commit ``ee7ae2c``), on the
+RTL of commit ``a3c4436``, which is the six-pass RTL before the fixes. Its ``Slew`` column counts
+RAM input pins, and the column after it gives the RAM input pins over the 227 ps edge of the
+macro tables and the worst slew of a RAM input pin. The control call of ``izs_wdma`` read the
+platform libraries (``ee7ae2c-dirty``) and reproduced the third ``izs_wdma`` call of the six-pass
+table exactly.
+
+=========== ===== ============== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== ======= ======
+Block       Beams Commit         Cells    Area um^2   WC setup WC hold BC setup BC hold Slew  RAM inputs over   Equivalence Reset Time, s Memory
+=========== ===== ============== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== ======= ======
+izs_wdma    8     ee7ae2c          97,615   168,282.7     81.9    55.8    512.2    12.6 0     0 (120.1 ps)      no answer   pass      763 3.6 GB
+izs_wdma    8     ee7ae2c-dirty    65,792   165,670.0    120.6    53.8    506.6    11.4 0     6,168 (811.6 ps)  no answer   pass      668 3.0 GB
+izs_boxcar  64    ee7ae2c         244,968    36,149.7    127.7    35.3    505.4     7.5 0     0 (98.2 ps)       proved      pass      561 3.4 GB
+izs_regs    64    ee7ae2c          11,924     8,737.7    220.1    79.7    563.5    28.3 0     0 (96.7 ps)       proved      pass       63 0.5 GB
+izs_rdma    64    ee7ae2c          18,844     5,170.9    640.4    56.8    733.3    11.7 0     0 (90.0 ps)       proved      pass       87 0.5 GB
+izs_sched   8     ee7ae2c          35,500     7,428.2    222.2    55.1    570.2    12.4 0     0 (93.7 ps)       no answer   pass      140 1.3 GB
+izs_ingest  8     ee7ae2c          44,530     9,510.5    203.4    35.0    746.0    10.0 0     0 (97.0 ps)       not run     not run   144 0.9 GB
+izs_cand    8     ee7ae2c         230,440    36,581.2    128.2    37.4    501.4    10.6 0     no macro          proved      pass      558 3.2 GB
+=========== ===== ============== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== ======= ======
+
+- The limit costs ``izs_wdma`` 31,823 cells and 1.6% of area. The slew repair after placement put
+  in 9,496 buffers (2,182 without the limit) and the hold repair after global routing 12,556
+  (2,975 without), most of them on the write queue of ``u_burst`` and on ``wd_in`` of the packing
+  macros. WC setup went from +120.6 to +81.9 ps.
+- ``izs_regs`` and ``izs_rdma`` ran in one call. ``izs_ingest`` ran as ``make pd-layout-ingest``,
+  without equivalence and the reset check, because its two-link equivalence takes up to 1,791 s.
+  ``izs_cand`` holds no macro at 8 beams and proved in two links.
+- ``izs_scrunch``, ``izs_tree1`` and ``izs_tree2`` have not been laid out with the limit.
 
 Equivalence in two links
 ~~~~~~~~~~~~~~~~~~~~~~~~
