@@ -35,12 +35,14 @@ block, and its netlist test is the shorter top-level test on the eleven unit net
 
 This tree adds the first of the later work, passes at 16 and 32 (passes 4 and 5), with the
 packed memory map, three-bit pass fields and the valid-range work of closed blocks (design
-review R30). It is not a release. The RTL, the tests, the proofs, the mutants, full-size
-synthesis, the layout of every changed unit, `make perf` with its two STOP runs and `make
-accuracy` have run on it. A release waits for what the closure found: spectra dropped when
-passes 1 to 5 are cleared at 64 beams, one record of the STOP drain 0.001 block periods over
-its bound, layout misses in three units and equivalence without an answer in two. The known
-issues give each with its figure and cause.
+review R30), and the fixes that its closure called for. The writer takes every block close in
+the cycle it arrives and flushes closed groups in the background, level 2 takes the next job's
+descriptor while a job runs and fills a tile's upper half behind the drain, per-stream arrays
+hold eight rows a beam indexed {beam, pass} from one definition in `rtl/izs_defs.vh`, tree1 and
+scrunch register their inputs, and the layout holds RAM macro inputs to the edge of their
+tables. It is not a release. Release 1.1 waits for full-size synthesis, the layout of the units
+not yet laid out on their present RTL, the netlist test and `make accuracy` on this RTL, and for
+the misses in the known issues.
 
 ## Features
 
@@ -113,30 +115,32 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 
 | figure | target | requirement | measured |
 |---|---|---|---|
-| dropped spectra and shed passes over two native blocks at 64 beams, all six passes, 400-cycle memory latency on reads and writes, random backpressure | `make perf` | no dropped spectrum, no shed pass | 0 dropped, 0 shed over all 4,097 frames, 252 of 252 measured jobs with their own summary (native blocks 1 and 2; every measured job of passes 2 to 5 is block 0 of its stream, so later pass-5 blocks are not reached) |
-| utilization at that load | `make perf` | reported | tree1 51.5%, tree2 48.5%, back end 38.7%, AXI write 0.217 and read 0.236 beats per cycle (0.333 while the measured jobs run), 32 reads outstanding at most; release 1.0 with four passes (and writes answered after 40 to 80 cycles): tree1 49.6%, tree2 46.9%, back end 37.4%, write 0.211, read 0.236 and 0.332 |
-| candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | at most 0.664 block periods over the 252 measured jobs (0.551, 0.607, 0.634, 0.658, 0.664 and 0.655 by pass), 0.669 over all 378 jobs of the run (2,346 s on a shared machine) |
-| STOP 32 frames after native boundary 2,048 at 64 beams with six passes, output ready (design review R30) | `make perf-stop` | STOPPING and every record within 1.5 block periods | STOPPING 1.496 block periods (48,182,477 cycles); records at most 1.501 (beam 62 pass 3 block 0, a whole block that ended 27 frames before STOP), so missed by 0.001; 634 of 634 jobs with their own summary, 0 dropped, 0 shed. The model counts 7,564.1 tile periods left at STOP (382 jobs closed by STOP, 4,652.1 periods for 7,136 tiles), 1.33 block periods at 5,656 cycles a tile period; the design took 6,370 cycles per tile period left, with tree2 busy 80.6% of the drain |
-| the same with `PASS_EN` bits 1 to 5 cleared at boundary 2,048 | `make perf-stop-passes` | STOPPING and every record within 1.5 block periods, no dropped spectrum | STOPPING 1.397 block periods, records at most 1.398, 574 of 574 jobs with their own summary; the model counts 7,064.0 tile periods left; 256 spectra dropped right after the change, so missed (see the known issues) |
+| dropped spectra and shed passes over two native blocks at 64 beams, all six passes, 400-cycle memory latency on reads and writes, random backpressure | `make perf` | no dropped spectrum, no shed pass | on `f52cc94`, whose RTL is this tree's: 0 dropped, 0 shed over all 4,097 frames, 252 of 252 measured jobs with their own summary (native blocks 1 and 2; every measured job of passes 2 to 5 is block 0 of its stream, so later pass-5 blocks are not reached), 4,239 s and 3.2 GB beside a CI run and layout calls |
+| utilization at that load | `make perf` | reported | tree1 51.5%, tree2 48.5%, back end 38.7%, AXI write 0.217 and read 0.236 beats per cycle (0.333 while the measured jobs run), 32 reads outstanding at most, the same as before the closure fixes (`4248d31`); release 1.0 with four passes (and writes answered after 40 to 80 cycles): tree1 49.6%, tree2 46.9%, back end 37.4%, write 0.211, read 0.236 and 0.332 |
+| candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | on `f52cc94`: at most 0.581 block periods over the 252 measured jobs (0.484, 0.534, 0.556, 0.577, 0.581 and 0.571 by pass), 0.584 over all 378 jobs of the run; 0.664 and 0.669 before the job hand-over (`4248d31`) |
+| STOP 32 frames after native boundary 2,048 at 64 beams with six passes, output ready (design review R30) | `make perf-stop` | STOPPING and every record within 1.5 block periods | on `b2b26f5` (the level-2 job hand-over and fill ahead, without the writer's close path and the input slices): STOPPING 1.327 block periods (42,752,824 cycles), records at most 1.334 (beam 62 pass 3 block 0), 634 of 634 jobs with their own summary, 0 dropped, 0 shed. The model counts 7,548.1 tile periods left at STOP (382 jobs closed by STOP, 4,652.1 periods for 7,136 tiles); the design took 5,664 cycles per tile period left (5,656 for a whole tile at full rate), with tree2 busy 90.6% of the drain. Before the hand-over (`4248d31`): STOPPING 1.496, records at most 1.501, 6,370 cycles per tile period left |
+| the same with `PASS_EN` bits 1 to 5 cleared at boundary 2,048 | `make perf-stop-passes` | STOPPING and every record within 1.5 block periods, no dropped spectrum | on `6c02ab3` (the writer's close path, without the level-2 hand-over): 0 dropped, 0 shed, STOPPING 1.397 block periods, records at most 1.398, 574 of 574 jobs with their own summary, the model counts 7,064.0 tile periods left. On `41f3468` (the level-2 hand-over without the close path): STOPPING 1.233, records at most 1.234, 5,636 cycles per tile period left, and 256 spectra dropped as before the close path. MERGED_PSP |
+| `BEAMS` 64 to 32 at native boundary 1,024, 32 to 64 at 2,048 and a remap change at 3,072, six passes, reads and writes answered after 400 to 800 cycles, random backpressure | `make perf-beams` | no dropped spectrum, no shed pass, every closed block's summary within 1.5 block periods, the added beams' first blocks searched | on `6c02ab3` (the writer's close path): 0 dropped, 0 shed, 0 missing over 4,716 frames; 533 of 533 measured jobs with their own summary, latency at most 0.939 block periods; the 192 last blocks of the removed beams (160 closed early) all summarized, at most 0.782; the first pass-0 and pass-1 blocks of the 32 added beams (64 jobs) summarized within 0.600, with 8 of 8 pulses injected there found (the first blocks of passes 2 to 5 end after frame 5,122, past the run); 104 jobs with CFG_EDGE from the remap change; every summary's flags, sample and live-row count as the schedule gives them (3,487 s, 2.8 GB) |
 | candidate latency and carry fence gap with one beam in pass 0, frames every 320 cycles and the output held for two blocks, so that jobs follow each other directly, writes answered after 400 to 800 cycles | `make perf-fence` | within 1.5 block periods | 6 jobs, none dropped or shed, latency at most 0.020 block periods (655,667 cycles); in the 4 jobs that followed the previous one directly the first carry read came 774 to 850 cycles after the first tile read (1 cycle in the others), the last carry write of the previous job having taken 638 to 808 cycles to its response |
 | pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | six passes: 86.0% (325 of 378: 42 of each width, 63 per pass); 236 pulses (62.4%) scored on the RTL's records of 14 runs (63, 63, 63, 39, 0 and 8 by pass), 142 on the reference model's records of the other 18; width 1 4.8%, 2 78.6%, 4 97.6%, 8 to 128 100%, 256 92.9%; per pass 90.5%, 90.5%, 81.0%, 84.1%, 87.3%, 82.5%; the RTL's records equal the model's on all 14 RTL runs (4,127 records). Release 1.0, four passes: 84.9% of 252 |
 | reported S/N over NumPy's S/N (median per width) | `make accuracy` | within 20% | 0.817 (width 1), 0.865 (2), 0.924 (4), 0.988 (8), 1.005 (16), 1.032 (32), 1.042 (64), 1.069 (128), 1.115 (256); found pulses between 0.803 and 1.257, three of width 256 above 1.2 |
 | width-1 S/N kept by the tree over the 1,024 pass-0 trials | `make accuracy-narrow` | none | mean 0.693 of brute force (0.618 to 1.000, under 0.8 at 97.3% of trials); mean 0.796 of exact per-row delays |
 | baseline within 0.1 sigma of SciPy's median filter over the equivalent window, after the 4,000-sample warm-up | `make accuracy` | 99% of samples | level-2 series of the runs (the RTL's for its 14 runs, the model's for the rest) pooled by pass: 99.01% (pass 0), 99.16% (1), 98.21% (2), 99.32% (3), 98.75% (4), 98.84% (5); 41 of 128 (run, beam, pass) groups under 99% (lowest 92.06%); the specified algorithm in NumPy on white noise 99.64% to 99.77%, 97.59% on a 3-sigma sine drift |
 | robust sigma over the standard deviation | `make accuracy` | none | 0.991 to 0.994 |
-| level-1 tree cycles per spectrum tree | `make test` (`tree1_random`) | 160 pass 0, about 96 decimated | 160 pass 0, 128 for each of passes 1 to 5 back to back (97.5 beside a pass-0 tree) |
+| level-1 tree cycles per spectrum tree | `make test` (`tree1_random`) | 160 pass 0, about 96 decimated | 160 pass 0, 128 for each of passes 1 to 5 back to back (97.8 beside a pass-0 tree, 97.5 before the input slice) |
 | decimation cycles per spectrum, 16 beams, no gaps | `make test` (`scrunch_rate`) | none | 130.1 pass 0 alone, 240.9 with passes 0 to 3, 251.4 with all six |
-| level-2 cycles per tile | `make test` (`tree2_stream`) | about 5,120 plus fill | 5,136 compute, 5,656 tile period at full fill and drain rate |
+| level-2 cycles per tile | `make test` (`tree2_stream`) | about 5,120 plus fill | 5,136 compute, 5,156 tile period at full fill and drain rate (5,656 before the upper half was filled behind the drain) |
 | level-2 cycles per tile of a closed block, against its valid end vend | `make test` (`tree2_vend`) | about (1,024 + s) / 2,048 of a tile (design review R30) | compute 2,586 at vend 1,024, 2,596 at 1,031, 3,866 at 1,536 and 5,136 at 2,047, within 5,120 x (vend + 1) / 2,048 + 24 |
 | reads in flight and fill rate | `make test` (`rdma_basic`) | 32 | 32 reads, 0.931 fill beats per cycle at 400-cycle latency |
 | fill of a closed block's tile at 400-cycle latency | `make test` (`rdma_vend`) | up to vend rounded to 8 positions | 2,064 beats in 2,471 cycles at vend 1,024 and 1,031, 3,088 in 3,495 at 1,536, 4,096 in 4,503 at 2,047 |
-| back-end cycles per round of 1,024 samples | `make test` (`back_rate`) | none | 1,181.5 |
-| proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 230 s inside `.ci/run` on `20ef7fc` (six passes) |
-| mutants | `make mutants` | 30, at most 2 waived | 33 rows (30 drawn for release 1.0, 3 drawn from the per-pass logic of the scheduler and the decimation): 31 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 137 s inside `.ci/run` on `20ef7fc` |
+| back-end cycles per round of 1,024 samples | `make test` (`back_rate`) | none | 1,181.6, with 7 descriptors taken while a job ran and 160.6 idle cycles of a series at a job change |
+| level 1 held by block closes, 64 beams, every stream closed in two walks of 544 closes behind full traffic, writes answered after 400 to 800 cycles | `make test` (`wdma_close`, `wdma_close_paced`) | 0 cycles per close, and DONE within 2,048 x N cycles of a walk of N closes (specification, Block closes) | 0 cycles held; the last walk (224 closes) done 76,457 and 69,922 cycles after its last close against 458,752; before the close path 131,594 cycles held over the walks, 1,722 at most for one close |
+| proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 499 s inside `.ci/run` on `05cd32d` (present RTL, beside the rest of the run and other jobs); 230 s on `20ef7fc` before the closure fixes |
+| mutants | `make mutants` | 30, at most 2 waived | 32 rows (30 drawn for release 1.0 and M31 to M34 drawn later from the per-pass logic of the scheduler and the decimation, less M27 and M31, whose lines are gone): 30 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 306 s inside `.ci/run` on `05cd32d` |
 | line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | six passes: 99.7% of lines and 99.1% of branches (97.7% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 89 of 89 cover points, 149 runs passed, in 3,146 s inside `.ci/run` on `20ef7fc` (18,601 s of CPU, 945 s of it in builds); release 1.0 (`55bf92c`): 99.8% and 99.1%, 83 of 83 |
 | CI run time | `.ci/run` | at most 60 minutes on a quiet machine | six passes: 3,151 s (52.5 minutes) on a clean clone of `20ef7fc` with an empty HOME, alone on a quiet 8-core machine: lint 13 s, test 630 s (151 passed), elab 1 s, failure count 14 s, mutants 137 s and formal 230 s beside coverage (3,146 s). Release 1.0: 2,162 s on `0319cab`, the same way |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | six passes (this tree's RTL): 1,111,070 cells, 254,687 registers, 1,742 macros, 4.08 mm^2, setup met with 35 ps to spare on the layout estimate, no RAM over 4,096 bits in flops; release 1.0 (commit `968264f`): 997,567 cells, 240,932 registers, 1,364 macros, 2.90 mm^2, +41 ps |
-| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | six passes, one call of `make pnr PD_BLOCKS=BLOCK` per unit: every unit routes with no DRC and passes the reset check; `izs_regs`, `izs_rdma`, `izs_ingest`, `izs_detrend` and `izs_boxcar` meet every check; `izs_tree1` misses WC setup by 168.3 ps, `izs_tree2` slew by 5.3 ps on two pins, `izs_scrunch` BC hold by 0.3 ps, and equivalence gives no answer on `izs_wdma` and `izs_sched` (`izs_cand` proved in two links in a call of its own); the shorter top-level test passed on the netlists of all eleven six-pass units; see the known issues. Release 1.0's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block, and every block meets every check in its last call: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch`, `izs_tree1` (8), `izs_tree2`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8); `izs_tree1` and `izs_tree2` with the long-wire slew steps of `syn/config.mk` (worst slew slack at WC 10.0 ps and 14.7 ps), `izs_wdma` with the dont-use list set before the floorplan's timing repair and a hold margin of 15 ps; the shorter top-level test passed on the netlists of all eleven units (see the known issues). Layout sign-off of release 1.0 is this one call per block. The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call is not a release criterion |
+| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | present RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit: `izs_wdma`, `izs_sched`, `izs_scrunch` and `izs_tree1` meet every check (the first two also with RAM macro inputs held to their table edge), with equivalence proved; `izs_rdma`, `izs_tree2`, `izs_detrend` and `izs_cand` not laid out on their present RTL; `izs_regs`, `izs_ingest` and `izs_boxcar` unchanged since their six-pass calls, which met every check; the shorter netlist test not run on the present netlists; see the known issues. Six-pass RTL before the fixes (`4248d31`): `izs_tree1` missed WC setup by 168.3 ps, `izs_tree2` slew by 5.3 ps, `izs_scrunch` BC hold by 0.3 ps, and equivalence gave no answer on `izs_wdma` and `izs_sched`; the shorter netlist test passed on its eleven unit netlists. Release 1.0's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block, and every block meets every check in its last call: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch`, `izs_tree1` (8), `izs_tree2`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8); `izs_tree1` and `izs_tree2` with the long-wire slew steps of `syn/config.mk` (worst slew slack at WC 10.0 ps and 14.7 ps), `izs_wdma` with the dont-use list set before the floorplan's timing repair and a hold margin of 15 ps; the shorter top-level test passed on the netlists of all eleven units (see the known issues). Layout sign-off of release 1.0 is this one call per block. The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call is not a release criterion |
 
 ## Known issues
 
@@ -150,7 +154,14 @@ specification or the requirements, or a feature not yet built.
   accuracy-narrow`, design review R12). Delay correction inside each subband is later work.
   Three width-256 pulses of passes 2 and 3 are found with an S/N 1.206 to 1.257 times NumPy's,
   outside the 20% band, by a candidate 32 to 95 trials below the pulse, which the model gives
-  as well. This has not been looked into.
+  as well. At the candidates' own trial, width and sample NumPy gives 10.33, 10.44 and 9.94, and
+  the specified algorithm written in NumPy gives the reported values (`make
+  accuracy-cand-snr`). About a hundred trials hold a width-256 pulse, and the search keeps the
+  one whose trailing baseline lies lowest under it, 0.068 to 0.085 sigma below the local mean,
+  which adds 1.2 to 1.4 to the S/N over 256 samples, with sigma 3% to 6% low. At the pulse's own
+  trial the specified S/N is 10.49 to 11.61. The design follows the specification here, and
+  the excess comes from the scatter of the specified baseline, which the 0.1-sigma baseline
+  target allows.
 - 14 of the 32 runs of `make accuracy` ran on the RTL: every run of passes 0 to 2, five of
   the eight runs of pass 3, and one of pass 5 (55 minutes), none of pass 4. Their records equal
   the model's. The other 18 were scored on the reference model, which the tests hold bit-exact
@@ -166,73 +177,53 @@ specification or the requirements, or a feature not yet built.
   points, not a departure of the design (R11). Pass 5 was not checked this way.
 - A wide pulse at S/N 10 gives survivors over hundreds of trials, which fill the 32-record cap
   of its job (STORM) and can hide another pulse in the same job (`make accuracy`).
-- Clearing `PASS_EN` bits 1 to 5 at a native boundary at 64 beams drops 256 spectra, four
-  frames' worth, in the frames right after the change (`make perf-stop-passes`, and again with
-  the change moved to boundary 1,024). The same run without the change drops nothing. The
-  change closes the open blocks of passes 1 to 5 in every beam, and ingest sends the closes down
-  level 1 one beam after another. In the writer each close waits for room in a flush command
-  queue two deep, and each flush goes out as 16 short bursts behind 32 bursts awaiting their
-  write responses. Probes in a copy of the perf bench (change at boundary 1,024) saw level 1
-  held for 106,496 cycles, 3.4 frame periods, for 320 closes, 250 of them with data (30,144
-  write beats in about 4,200 bursts), while the FIFO holds one frame. A response queue of 128
-  bursts shortened the hold to about 46,000 cycles, and a frame was still dropped. The fix is a
-  queue of close flushes of its own in the writer, served when no data flush waits, so that a
-  close passes level 1 in its usual few cycles. A `BEAMS` decrease closes every pass of each
-  removed beam through the same walk and has not been run at 64 beams. STOP holds level 1 the
-  same way, which adds to the STOP drain but drops nothing, since input after STOP is not taken.
-- One record of `make perf-stop` leaves 1.501 block periods after its block's last spectrum,
-  against 1.5. STOPPING itself ends after 1.496 periods. The late job is a whole pass-3 block
-  that ended 27 frames before STOP and ran near the end of the drain. The drain takes 6,370
-  cycles per tile period that the model counts, 12.6% over the 5,656 of a whole tile at full
-  rate, while tree2's compute scales with the valid range as planned. Probes in a copy of the
-  bench put the rest in three places. A job's tiles go to the fetcher only once detrend has
-  taken its descriptor, which waits for the previous job's last round and end, so each job
-  start leaves tree2 idle for 4,000 to 10,000 cycles (3.3 M cycles over the drain), where the
-  architecture notes had planned the next job's first fill beside the last tile. The upper half
-  of a buffer is filled only after its drain has issued the last round, so whole tiles turn
-  around in 6,400 to 6,550 cycles back to back. Short tiles of passes 0 and 1 are bound by
-  their fill, whose overlap half is always read and pays the read latency again per tile. The
-  architecture notes now describe what the RTL does. Taking the next descriptor while a job
-  runs would recover about 0.1 block period.
-- `make perf`, `make perf-stop` and `make perf-stop-passes` ran on `4248d31`, whose RTL is this
-  tree's. Each STOP run grows to 4 to 4.5 GB in the simulator during its drain, and `make perf`
-  to 3.1 GB, so they were run one after the other. The steady state of pass 5 needs about 33 native blocks
-  of input, which `make perf` (native blocks 1 and 2) does not reach. tree1 was busy 51.5% at
-  full load against 58% in the architecture notes, about 96 cycles per decimated tree on
-  average where `tree1_random` takes 128 back to back. What the busy count takes in has not
+- The STOP runs of this tree ran on commits that hold one of the two drain fixes each:
+  `make perf-stop` on `b2b26f5` (the level-2 hand-over), `make perf-stop-passes` on
+  `6c02ab3` (the writer's close path) and on `41f3468` (the hand-over alone, which still drops
+  256 spectra), and `make perf-beams` on `6c02ab3`. MERGED_RUNS Each STOP run grows to 3 to
+  5 GB in the simulator during its drain. The steady state of pass 5 needs about 33 native
+  blocks of input, which `make perf` (native blocks 1 and 2) does not reach. tree1 was busy
+  51.5% at full load against 58% in the architecture notes, about 96 cycles per decimated tree
+  on average where `tree1_random` takes 128 back to back. What the busy count takes in has not
   been checked.
+- Two consecutive native blocks after every pass of every beam has had a full block (native
+  blocks 33 and 34, about 1.16 G cycles) have not been run. `make perf-steady` (the simulator)
+  and `make perf-steady-vlt` (Verilator with `PERF_THREADS` threads) set the run up. The
+  simulator ran the perf bench at 42,000 cycles per second on one thread at a load of 14 to 23
+  on 8 cores, which projects 7.6 hours, and about 63,000 with two threads on the light early
+  frames (5.1 hours at best). Verilator at -O2 ran it at 9,500 cycles per second on one thread
+  and more slowly on two. `make perf-beams` does not reach the first blocks of passes 2 to 5 of
+  the added beams either, because they end after frame 5,122.
 - `make perf` answers writes after 400 to 800 cycles, as `make perf-fence` does. The release
   1.0 figures of `make perf` were measured with writes answered after 40 to 80 cycles.
-- In the quiet `.ci/run` the eight longest coverage runs started last, 34 minutes into the
-  step, once every other run had started, and ran alone for their last 18 minutes. In the
-  make of the runs each of them waits for the top-level build, which that make remakes,
-  although the step has already made it alone and the remake takes no time, and make apparently comes back
-  to a run that waited only after it has started the rest of the list. In a run on a loaded
-  machine two of them (`top_pass5_edge`, `top_pass5_job`) reached the 3,600 s limit of a
-  coverage run with 670 s of CPU each, and passed when run again alone (1,103 s and 1,062 s of
-  CPU). With the longest runs first the step would take about 40 minutes (18,601 s of CPU on
-  8 cores).
-- Layout of the six-pass RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit
-  (`doc/physical.rst`, Layout of the six-pass RTL): `izs_regs`, `izs_rdma`, `izs_ingest`,
-  `izs_detrend` and `izs_boxcar` meet every check. After two attempts each in the layout
-  settings, these miss:
-  - `izs_tree1` misses setup at WC by 168.3 ps on input paths that hold repair pads against a
-    clock tree of 600 to 900 ps (116 delay-line macros, up from 80). Its read path from the
-    delay lines was about -120 ps on the global-route estimate. The fix is a register stage in
-    the RTL or a change of the input constraints.
-  - `izs_tree2` ends two pins 5.3 ps over the slew limit at WC, on a net that detours through
-    congestion after the last slew repair.
-  - `izs_scrunch` misses hold at BC by 0.3 ps (setup at WC +1.7 ps), on input paths, for the
-    same reason as `izs_tree1`. A register on its beam and sample inputs would remove both.
-  - `izs_wdma` and `izs_sched` meet every layout check, but equivalence gives no answer. Their
-    per-stream arrays have 48 entries at 8 beams with six passes (32 with four), and reads of
-    them can pass the end, where the RTL gives an unknown value. That is the likely cause and
-    has not been tested. `izs_cand` got no answer in the direct job too, and its routed netlist
-    was proved in two links by a `make pd-eq-cand` of its own.
-  - The slew check of the layout counts no RAM macro input pin. The macro libraries give input
-    slews up to 227 ps only, and in the passing `izs_wdma` call 6,168 of 15,217 macro input pins
-    are over that (worst 812 ps), 105 of 4,070 in `izs_scrunch` (worst 421 ps), so the macro
-    timing there comes from beyond the edge of its tables. The other units were not counted.
+CI_ITEM
+- Layout of the present RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit
+  (`doc/physical.rst`, Layout after the closure fixes):
+  - `izs_wdma` and `izs_sched` meet every check, with equivalence proved by the direct job,
+    both in calls of their own and in one call with RAM macro inputs held to the edge of
+    their tables (on `f52cc94`: `izs_wdma` 86,176 cells, WC setup +109.4 ps, no RAM input pin
+    over 227 ps, worst 123.2 ps; `izs_sched` 40,330 cells, +113.4 ps).
+  - `izs_scrunch` (64 beams) meets every check in its first call and `izs_tree1` (8 beams) in
+    its third, with a slew margin of 15% (WC setup +104.9 ps, 6.1 ps of slew slack left), both
+    without the macro input limit. The first `izs_tree1` call missed WC setup by 94.3 ps and BC
+    hold by 28.6 ps, the second one slew pin by 8.3 ps. Its BC hold at a pin of the pair queue
+    macro moved between -28.6 and +15.5 ps over the three calls with no change near it.
+  - `izs_rdma`, `izs_tree2`, `izs_detrend` and `izs_cand` (its record stream) have not been laid
+    out on their present RTL, and `izs_scrunch`, `izs_tree1` and `izs_tree2` have not been laid
+    out with the macro input limit. One call of the first five on the present RTL with the
+    limit was stopped unfinished, to leave the cores to a CI run. `izs_tree2`'s six-pass call
+    ended two pins 5.3 ps over the slew limit, on a net that detours through congestion after
+    the last slew repair, and stands as the last measure of that unit.
+  - With the macro input limit on the RTL before these fixes (`a3c4436`), `izs_regs`,
+    `izs_rdma`, `izs_boxcar` and `izs_cand` meet every check, and the layout of `izs_ingest`
+    meets every check of its own (its equivalence and reset check were not run). The limit
+    cost `izs_wdma` 31,823 cells (slew and hold buffers) and 1.6% of area there.
+  - In the layout of a unit every input path is padded for hold against a clock tree of 400 to
+    900 ps, which is what tree1 and scrunch missed on. A structural count of the RTL lists the
+    inputs of the other units that reach a RAM address or deep logic before their first
+    register (among them `wb_*` of `izs_sched`, `cfg_beams` of `izs_ingest`, `mask_rd_beam` of
+    `izs_regs`), and the valid input of `izs_skid`, which enables every data register of the
+    slice, as in `izs_wdma`'s and `izs_rdma`'s input slices. None of these units missed on it.
 - The level-1 delay lines grew from 34.1 to 49.7 Mbit at 64 beams (456 to 672 macros) and the
   writer's packing buffers from 21.0 to 29.4 Mbit (`make synth`).
 - The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call,
@@ -311,12 +302,12 @@ specification or the requirements, or a feature not yet built.
 - STOP ends when every unit reports idle. The drain, the buffer identity and the hard-shed
   mask are checked in simulation only, not proved. No test reaches a state where a SHED
   summary is all that waits at STOP, because a job group always follows it. The drain after a
-  backlog (R22) is measured at one beam only (`top_drain_backlog`, 413,756 cycles, checked
+  backlog (R22) is measured at one beam only (`top_drain_backlog`, 340,924 cycles, checked
   against 1.5 block periods). The case at 64 beams is not run.
 - The five proof-form checkers (`izs_*_formal_chk.sv`) are not bound in the top-level tests,
   because some of their environment rules are stricter than what the engine promises (the
-  scheduler's writer contract is one). Of their 62 properties, 8 are carried at the top level by a unit checker
-  that states the same rule at the same point, 13 only in part and 41 not at all, among them
+  scheduler's writer contract is one). Of their 67 properties, 9 are carried at the top level by a unit checker
+  that states the same rule at the same point, 14 only in part and 44 not at all, among them
   the order and progress of the FIFOs, most of the tree2 buffer and engine properties, beat
   delivery and burst lengths in the fetcher, and the pending-commit rules of the register
   block. Those are checked only by the proofs and the `formal_sva_*` unit tests. The table
@@ -327,7 +318,7 @@ specification or the requirements, or a feature not yet built.
   short of memory, much slower each time (see `tools/README.rst`). This stopped
   earlier starts of `make perf` and of the RTL share of `make accuracy`, and some top-level
   tests, on the shared machine.
-- The back end spends 1,181.5 cycles per round of 1,024 samples, because carry loads and
+- The back end spends 1,181.6 cycles per round of 1,024 samples, because carry loads and
   stores do not overlap the run.
 - Samples of the old configuration in the block where a row-content change lands are not
   searched, as the specification states.
@@ -343,9 +334,6 @@ specification or the requirements, or a feature not yet built.
 - The tree2 proofs check that compute and drain each take their own tile's valid end, through
   stand-ins, and not what they do with it, which only the simulations check (`tree2_vend`,
   `tree2_vend_random`). The simulation forms of the tree2 properties run whole tiles only.
-- The elaboration check warns that some arrays of 384 (beam, pass) entries in the scheduler,
-  the level-1 tree and the writer could be read past their end, which takes a pass of 6 or 7.
-  The unit checkers assert that no pass reaches 6.
 - Under Verilator 5.052 an empty queue slice `q[q.size():$]` keeps one element. The
   top-level scoreboard took its released jobs off its queue that way, so under Verilator a
   job whose beats it had matched stayed at the head, and the beats of later jobs could be
@@ -364,3 +352,22 @@ specification or the requirements, or a feature not yet built.
   `make perf-stop` and `make perf-stop-passes`.
 - The check of carry reads against pending carry writes in `top_carry_hold` keys its streams
   and last tiles as pass 0 lays them out. The test runs pass 0 only.
+  Read on passes 1 to 5, its keys would lump passes 1 and 2, and 3 and 4, into one stream and
+  miss the last tile of passes 1, 3 and 5, so a six-pass form needs the model's address
+  decoders, per-stream state and a run of some 128 blocks for two job changes of pass 5. The
+  fence rule is driven on every pass by `sched_fence` and `sched_fence_kill`.
+- The writer's `t1_ready` follows the beat on offer within the cycle, through a lookup of
+  the close flags per stream, 512 to 1 at 64 beams. The layout of `izs_wdma` at 8 beams met
+  timing with it. At 64 beams no layout has timed it.
+- A block closed in a large walk gets its DONE when the writer works its close, one close at a
+  time behind data flushes, so the DONE can trail the close by about 77,000 cycles (`wdma_close`,
+  a walk of 224 closes, within the specification's 2,048 x N). A sample beat of a stream whose
+  close still waits is held on the input, which happens only when a beam or pass returns within
+  a few frames of its close.
+- `izs_sched` keeps 52.4 ps of WC setup slack in its own layout (113.4 ps in the call with the
+  macro input limit), against 243.9 ps before its stream arrays grew by a third. The worst path
+  runs from the writer's event input `wb_blk` through the hard-shed lookup of the job slots to
+  `tc_valid_reg`. The `prove` task of the scheduler's proof file, which `make formal` does not
+  run, gave no answer within its 400 s limit on the present RTL and was not run before.
+- `make synth` has not run on the present RTL. The per-stream arrays of the scheduler, the
+  writer, tree1 and the record stream grew from six to eight rows a beam.
