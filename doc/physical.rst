@@ -521,7 +521,7 @@ izs_tree1   8     c1198c3   222,357   348,243.5    104.9    54.9    631.1    15.
   calls with no change near it, so a later call can miss there by a few ps. The delay-line read
   path is not among the worst paths of any of the three calls. Its own slack was not extracted.
 - ``izs_rdma``, ``izs_tree2``, ``izs_detrend`` and ``izs_cand`` have not been laid out on their
-  new RTL.
+  new RTL, and the shorter netlist test has not run on the new netlists.
 
 The second table holds the calls with the limit on RAM macro inputs (commit ``ee7ae2c``), on the
 RTL of commit ``a3c4436``, which is the six-pass RTL before the fixes. Its ``Slew`` column counts
@@ -551,6 +551,19 @@ izs_cand    8     ee7ae2c         230,440    36,581.2    128.2    37.4    501.4 
   without equivalence and the reset check, because its two-link equivalence takes up to 1,791 s.
   ``izs_cand`` holds no macro at 8 beams and proved in two links.
 - ``izs_scrunch``, ``izs_tree1`` and ``izs_tree2`` have not been laid out with the limit.
+
+``izs_wdma`` and ``izs_sched`` then ran on their new RTL with the limit, in one call of ``make pnr
+PD_BLOCKS="wdma sched"`` at ``PD_THREADS`` 2 on commit ``f52cc94``, whose RTL is that of the
+first table. Both met every check, and the direct equivalence job proved them in 16 s and 27 s.
+A call of ``izs_rdma``, ``izs_scrunch``, ``izs_detrend``, ``izs_tree1`` and ``izs_tree2`` on the
+same RTL was stopped unfinished, and its figures are not used.
+
+=========== ===== ======== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== =======
+Block       Beams Commit   Cells    Area um^2   WC setup WC hold BC setup BC hold Slew  RAM inputs over   Equivalence Reset Time, s
+=========== ===== ======== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== =======
+izs_wdma    8     f52cc94    86,176   166,802.1    109.4    59.3    504.8    14.4 0     0 (123.2 ps)      proved      pass      468
+izs_sched   8     f52cc94    40,330     8,128.6    113.4    59.6    493.8    11.9 0     0 (94.1 ps)       proved      pass      139
+=========== ===== ======== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== =======
 
 Equivalence in two links
 ~~~~~~~~~~~~~~~~~~~~~~~~
