@@ -69,6 +69,12 @@ Unit tests
    * - wdma
      - burst shapes and addresses for every beam phase, 4 KiB splits, block
        end and close flushes, write backpressure, B order, DONE events
+   * - wdma_close
+     - close walks of every stream at 64 beams behind full traffic and
+       carry records: close tokens taken at once, closed groups, a complete
+       group passed by at most one closed group, DONE after the last
+       response and within the walk's bound, idle only when every close is
+       answered
    * - rdma
      - 32 outstanding IDs, interleaved and reordered read data, zero
        substitution outside the valid range, tile and carry read errors
