@@ -119,7 +119,7 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 | utilization at that load | `make perf` | reported | tree1 51.5%, tree2 48.5%, back end 38.7%, AXI write 0.217 and read 0.236 beats per cycle (0.333 while the measured jobs run), 32 reads outstanding at most, the same as before the closure fixes (`4248d31`); release 1.0 with four passes (and writes answered after 40 to 80 cycles): tree1 49.6%, tree2 46.9%, back end 37.4%, write 0.211, read 0.236 and 0.332 |
 | candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | on `f52cc94`: at most 0.581 block periods over the 252 measured jobs (0.484, 0.534, 0.556, 0.577, 0.581 and 0.571 by pass), 0.584 over all 378 jobs of the run; 0.664 and 0.669 before the job hand-over (`4248d31`) |
 | STOP 32 frames after native boundary 2,048 at 64 beams with six passes, output ready (design review R30) | `make perf-stop` | STOPPING and every record within 1.5 block periods | on `b2b26f5` (the level-2 job hand-over and fill ahead, without the writer's close path and the input slices): STOPPING 1.327 block periods (42,752,824 cycles), records at most 1.334 (beam 62 pass 3 block 0), 634 of 634 jobs with their own summary, 0 dropped, 0 shed. The model counts 7,548.1 tile periods left at STOP (382 jobs closed by STOP, 4,652.1 periods for 7,136 tiles); the design took 5,664 cycles per tile period left (5,656 for a whole tile at full rate), with tree2 busy 90.6% of the drain. Before the hand-over (`4248d31`): STOPPING 1.496, records at most 1.501, 6,370 cycles per tile period left |
-| the same with `PASS_EN` bits 1 to 5 cleared at boundary 2,048 | `make perf-stop-passes` | STOPPING and every record within 1.5 block periods, no dropped spectrum | on `6c02ab3` (the writer's close path, without the level-2 hand-over): 0 dropped, 0 shed, STOPPING 1.397 block periods, records at most 1.398, 574 of 574 jobs with their own summary, the model counts 7,064.0 tile periods left. On `41f3468` (the level-2 hand-over without the close path): STOPPING 1.233, records at most 1.234, 5,636 cycles per tile period left, and 256 spectra dropped as before the close path. MERGED_PSP |
+| the same with `PASS_EN` bits 1 to 5 cleared at boundary 2,048 | `make perf-stop-passes` | STOPPING and every record within 1.5 block periods, no dropped spectrum | on `6c02ab3` (the writer's close path, without the level-2 hand-over): 0 dropped, 0 shed, STOPPING 1.397 block periods, records at most 1.398, 574 of 574 jobs with their own summary, the model counts 7,064.0 tile periods left. On `41f3468` (the level-2 hand-over without the close path): STOPPING 1.233, records at most 1.234, 5,636 cycles per tile period left, and 256 spectra dropped as before the close path. On `35ebced`, this tree's RTL with both fixes: 0 dropped, 0 shed, STOPPING 1.234 block periods (39,752,256 cycles), records at most 1.235 (beam 63 pass 0 block 2), 574 of 574 jobs with their own summary, the model counts 7,048.0 tile periods left, 5,640 cycles per tile period left (1,850 s, 6.0 GB) |
 | `BEAMS` 64 to 32 at native boundary 1,024, 32 to 64 at 2,048 and a remap change at 3,072, six passes, reads and writes answered after 400 to 800 cycles, random backpressure | `make perf-beams` | no dropped spectrum, no shed pass, every closed block's summary within 1.5 block periods, the added beams' first blocks searched | on `6c02ab3` (the writer's close path): 0 dropped, 0 shed, 0 missing over 4,716 frames; 533 of 533 measured jobs with their own summary, latency at most 0.939 block periods; the 192 last blocks of the removed beams (160 closed early) all summarized, at most 0.782; the first pass-0 and pass-1 blocks of the 32 added beams (64 jobs) summarized within 0.600, with 8 of 8 pulses injected there found (the first blocks of passes 2 to 5 end after frame 5,122, past the run); 104 jobs with CFG_EDGE from the remap change; every summary's flags, sample and live-row count as the schedule gives them (3,487 s, 2.8 GB) |
 | candidate latency and carry fence gap with one beam in pass 0, frames every 320 cycles and the output held for two blocks, so that jobs follow each other directly, writes answered after 400 to 800 cycles | `make perf-fence` | within 1.5 block periods | 6 jobs, none dropped or shed, latency at most 0.020 block periods (655,667 cycles); in the 4 jobs that followed the previous one directly the first carry read came 774 to 850 cycles after the first tile read (1 cycle in the others), the last carry write of the previous job having taken 638 to 808 cycles to its response |
 | pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | six passes: 86.0% (325 of 378: 42 of each width, 63 per pass); 236 pulses (62.4%) scored on the RTL's records of 14 runs (63, 63, 63, 39, 0 and 8 by pass), 142 on the reference model's records of the other 18; width 1 4.8%, 2 78.6%, 4 97.6%, 8 to 128 100%, 256 92.9%; per pass 90.5%, 90.5%, 81.0%, 84.1%, 87.3%, 82.5%; the RTL's records equal the model's on all 14 RTL runs (4,127 records). Release 1.0, four passes: 84.9% of 252 |
@@ -139,7 +139,7 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 | mutants | `make mutants` | 30, at most 2 waived | 32 rows (30 drawn for release 1.0 and M31 to M34 drawn later from the per-pass logic of the scheduler and the decimation, less M27 and M31, whose lines are gone): 30 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 306 s inside `.ci/run` on `05cd32d` |
 | line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | six passes: 99.7% of lines and 99.1% of branches (97.7% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 89 of 89 cover points, 149 runs passed, in 3,146 s inside `.ci/run` on `20ef7fc` (18,601 s of CPU, 945 s of it in builds); release 1.0 (`55bf92c`): 99.8% and 99.1%, 83 of 83 |
 | CI run time | `.ci/run` | at most 60 minutes on a quiet machine | six passes: 3,151 s (52.5 minutes) on a clean clone of `20ef7fc` with an empty HOME, alone on a quiet 8-core machine: lint 13 s, test 630 s (151 passed), elab 1 s, failure count 14 s, mutants 137 s and formal 230 s beside coverage (3,146 s). Release 1.0: 2,162 s on `0319cab`, the same way |
-| full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | six passes (this tree's RTL): 1,111,070 cells, 254,687 registers, 1,742 macros, 4.08 mm^2, setup met with 35 ps to spare on the layout estimate, no RAM over 4,096 bits in flops; release 1.0 (commit `968264f`): 997,567 cells, 240,932 registers, 1,364 macros, 2.90 mm^2, +41 ps |
+| full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | six passes (commit `f261cb8`, before the stream arrays grew to eight rows a beam): 1,111,070 cells, 254,687 registers, 1,742 macros, 4.08 mm^2, setup met with 35 ps to spare on the layout estimate, no RAM over 4,096 bits in flops; release 1.0 (commit `968264f`): 997,567 cells, 240,932 registers, 1,364 macros, 2.90 mm^2, +41 ps |
 | layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | present RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit: `izs_wdma`, `izs_sched`, `izs_scrunch` and `izs_tree1` meet every check (the first two also with RAM macro inputs held to their table edge), with equivalence proved; `izs_rdma`, `izs_tree2`, `izs_detrend` and `izs_cand` not laid out on their present RTL; `izs_regs`, `izs_ingest` and `izs_boxcar` unchanged since their six-pass calls, which met every check; the shorter netlist test not run on the present netlists; see the known issues. Six-pass RTL before the fixes (`4248d31`): `izs_tree1` missed WC setup by 168.3 ps, `izs_tree2` slew by 5.3 ps, `izs_scrunch` BC hold by 0.3 ps, and equivalence gave no answer on `izs_wdma` and `izs_sched`; the shorter netlist test passed on its eleven unit netlists. Release 1.0's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block, and every block meets every check in its last call: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch`, `izs_tree1` (8), `izs_tree2`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8); `izs_tree1` and `izs_tree2` with the long-wire slew steps of `syn/config.mk` (worst slew slack at WC 10.0 ps and 14.7 ps), `izs_wdma` with the dont-use list set before the floorplan's timing repair and a hold margin of 15 ps; the shorter top-level test passed on the netlists of all eleven units (see the known issues). Layout sign-off of release 1.0 is this one call per block. The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call is not a release criterion |
 
 ## Known issues
@@ -180,7 +180,7 @@ specification or the requirements, or a feature not yet built.
 - The STOP runs of this tree ran on commits that hold one of the two drain fixes each:
   `make perf-stop` on `b2b26f5` (the level-2 hand-over), `make perf-stop-passes` on
   `6c02ab3` (the writer's close path) and on `41f3468` (the hand-over alone, which still drops
-  256 spectra), and `make perf-beams` on `6c02ab3`. MERGED_RUNS Each STOP run grows to 3 to
+  256 spectra), and `make perf-beams` on `6c02ab3`. `make perf-stop-passes` ran again on this tree's RTL (`35ebced`) and met its targets. `make perf-stop` and `make perf-beams` have not run on it. Each STOP run grows to 3 to
   5 GB in the simulator during its drain. The steady state of pass 5 needs about 33 native
   blocks of input, which `make perf` (native blocks 1 and 2) does not reach. tree1 was busy
   51.5% at full load against 58% in the architecture notes, about 96 cycles per decimated tree
@@ -196,7 +196,9 @@ specification or the requirements, or a feature not yet built.
   the added beams either, because they end after frame 5,122.
 - `make perf` answers writes after 400 to 800 cycles, as `make perf-fence` does. The release
   1.0 figures of `make perf` were measured with writes answered after 40 to 80 cycles.
-CI_ITEM
+- The last `.ci/run`, on a clean clone of `35ebced` with an empty HOME, passed every step in
+  2,633 s, but shared the machine with a STOP run and a synthesis start for part of its time,
+  so the quiet figure of this tree is not measured.
 - Layout of the present RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit
   (`doc/physical.rst`, Layout after the closure fixes):
   - `izs_wdma` and `izs_sched` meet every check, with equivalence proved by the direct job,
