@@ -134,7 +134,10 @@ module izs_sched #(
   reg [STREAMS-1:0] prev_known_reg;
   reg [1:0] prev_blk_reg[0:STREAMS-1];
   reg [STREAMS-1:0] prev_start_reg;
-  reg [POS_W-1:0] prev_start_pos_reg[0:STREAMS-1];
+  // The data start of each stream's last done block, one word per beam with a slice per pass,
+  // so that the array holds the streams that exist (MAX_BEAMS x PASSES x POS_W bits, 3,840 at
+  // 64 beams) and stays in flops under the RAM limit of 4,096 bits.
+  reg [PASSES*POS_W-1:0] prev_start_pos_reg[0:MAX_BEAMS-1];
   reg [STREAMS-1:0] prev_start_cfg_reg;
   reg [STREAMS-1:0] prev_wr_err_reg;
 
@@ -150,6 +153,8 @@ module izs_sched #(
 
   // EVENT DECODE
   wire [SP_W-1:0] wb_sp = `IZS_STREAM(wb_beam[BW-1:0], wb_pass);
+  wire [PASS_W-1:0] wb_pass_slice = wb_pass < PASSES ? wb_pass : {PASS_W{1'b0}};
+  wire [PASSES*POS_W-1:0] prev_start_word = prev_start_pos_reg[wb_beam[BW-1:0]];
   wire [1:0] wb_slot = wb_blk[1:0];
   wire [BLK_W-1:0] old_cur_blk = wb_blk - 32'd4;  // job reading this slot as its own block
   wire [BLK_W-1:0] old_prev_blk = wb_blk - 32'd3;  // job reading this slot as its overlap
@@ -164,7 +169,7 @@ module izs_sched #(
   wire start_before = !start_here && prev_is_last && prev_start_reg[wb_sp];
   wire no_prev = !start_here && !prev_is_last;
   wire [TPOS_W-1:0] rel_vstart = start_here ? {2'b01, wb_start_pos} :
-                                 start_before ? {2'b00, prev_start_pos_reg[wb_sp]} :
+                                 start_before ? {2'b00, prev_start_word[wb_pass_slice*POS_W+:POS_W]} :
                                  no_prev ? 12'd1024 : 12'd0;
   wire rel_cfg_start = start_here ? wb_start_cfg : start_before && prev_start_cfg_reg[wb_sp];
   wire [TPOS_W-1:0] rel_vend = {2'b01, wb_end_pos};
@@ -775,7 +780,7 @@ module izs_sched #(
     if (take_done) begin
       prev_blk_reg[wb_sp] <= wb_blk[1:0];
       prev_start_reg[wb_sp] <= wb_start_valid;
-      prev_start_pos_reg[wb_sp] <= wb_start_pos;
+      prev_start_pos_reg[wb_beam[BW-1:0]][wb_pass_slice*POS_W+:POS_W] <= wb_start_pos;
       prev_start_cfg_reg[wb_sp] <= wb_start_cfg;
       prev_wr_err_reg[wb_sp] <= wb_wr_err;
     end
