@@ -210,7 +210,7 @@ from flops and failed. The figures below are those of release 1.0. The layout of
 RTL is in its own section below.
 
 ``make synth`` was run on the design with all eleven units joined in ``izs_top``
-(``MAX_BEAMS`` = 64, slow corner), on commit ``968264f``, which holds the RTL of this tree. It
+(``MAX_BEAMS`` = 64, slow corner), on commit ``968264f``, which holds the RTL of release 1.0. It
 took 9 minutes on 2 threads at a peak of 6.8 GB, beside other jobs, and passed. The run before
 the change of the writer's live-row count gave 994,545 cells and +26 ps, and the run before the
 carry fence, the shut flags of ``izs_scrunch`` and the drop counting of ``izs_ingest`` gave

@@ -83,8 +83,8 @@ count check, test, coverage, mutants and formal. The test step runs every test o
 coverage build, one job per core, and the coverage step merges the data that it leaves, so CI
 simulates each test once. The proofs and the mutants run beside the test step in the
 background, in build folders of their own. The tool commands live in `tools/` (see
-`tools/README.rst`). Test inputs written by the project go in `dv/tests/cases/`, and inputs
-from elsewhere in `dv/tests/fixtures/`.
+`tools/README.rst`). The tests draw their inputs from the seed, and the repository holds no
+test input files.
 
 | target | what it does |
 |---|---|
@@ -105,9 +105,9 @@ from elsewhere in `dv/tests/fixtures/`.
 ## Results
 
 Each figure names the make target that measured it. The targets of the requirements are
-quoted as they stand, and a missed one is also in the known issues. `make perf`, `make
-perf-stop`, `make perf-stop-passes` and `make accuracy` ran on the six-pass RTL of this tree
-(commits `4248d31` and `17b6dc3`, which hold the same RTL). `make perf-fence` ran on commit
+quoted as they stand, and a missed one is also in the known issues. The rows of `make perf`,
+`make perf-stop`, `make perf-stop-passes`, `make perf-beams` and `make accuracy` name the commit
+whose RTL each run simulated. `make perf-fence` ran on commit
 `61143dd`, the four-pass RTL of release 1.0 but for the writer's live-row count (design review
 R29), and was not run again. The coverage, proof, mutant and CI figures come from the run of
 `.ci/run` named in their rows, and the layout figures from the commits named in
@@ -122,7 +122,7 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 | the same with `PASS_EN` bits 1 to 5 cleared at boundary 2,048 | `make perf-stop-passes` | STOPPING and every record within 1.5 block periods, no dropped spectrum | on `6c02ab3` (the writer's close path, without the level-2 hand-over): 0 dropped, 0 shed, STOPPING 1.397 block periods, records at most 1.398, 574 of 574 jobs with their own summary, the model counts 7,064.0 tile periods left. On `41f3468` (the level-2 hand-over without the close path): STOPPING 1.233, records at most 1.234, 5,636 cycles per tile period left, and 256 spectra dropped as before the close path. On `35ebced`, this tree's RTL with both fixes: 0 dropped, 0 shed, STOPPING 1.234 block periods (39,752,256 cycles), records at most 1.235 (beam 63 pass 0 block 2), 574 of 574 jobs with their own summary, the model counts 7,048.0 tile periods left, 5,640 cycles per tile period left (1,850 s, 6.0 GB) |
 | `BEAMS` 64 to 32 at native boundary 1,024, 32 to 64 at 2,048 and a remap change at 3,072, six passes, reads and writes answered after 400 to 800 cycles, random backpressure | `make perf-beams` | no dropped spectrum, no shed pass, every closed block's summary within 1.5 block periods, the added beams' first blocks searched | on `6c02ab3` (the writer's close path): 0 dropped, 0 shed, 0 missing over 4,716 frames; 533 of 533 measured jobs with their own summary, latency at most 0.939 block periods; the 192 last blocks of the removed beams (160 closed early) all summarized, at most 0.782; the first pass-0 and pass-1 blocks of the 32 added beams (64 jobs) summarized within 0.600, with 8 of 8 pulses injected there found (the first blocks of passes 2 to 5 end after frame 5,122, past the run); 104 jobs with CFG_EDGE from the remap change; every summary's flags, sample and live-row count as the schedule gives them (3,487 s, 2.8 GB) |
 | candidate latency and carry fence gap with one beam in pass 0, frames every 320 cycles and the output held for two blocks, so that jobs follow each other directly, writes answered after 400 to 800 cycles | `make perf-fence` | within 1.5 block periods | 6 jobs, none dropped or shed, latency at most 0.020 block periods (655,667 cycles); in the 4 jobs that followed the previous one directly the first carry read came 774 to 850 cycles after the first tile read (1 cycle in the others), the last carry write of the previous job having taken 638 to 808 cycles to its response |
-| pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | six passes: 86.0% (325 of 378: 42 of each width, 63 per pass); 236 pulses (62.4%) scored on the RTL's records of 14 runs (63, 63, 63, 39, 0 and 8 by pass), 142 on the reference model's records of the other 18; width 1 4.8%, 2 78.6%, 4 97.6%, 8 to 128 100%, 256 92.9%; per pass 90.5%, 90.5%, 81.0%, 84.1%, 87.3%, 82.5%; the RTL's records equal the model's on all 14 RTL runs (4,127 records). Release 1.0, four passes: 84.9% of 252 |
+| pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | six passes, on `4248d31` and `17b6dc3` (the same RTL, before the closure fixes): 86.0% (325 of 378: 42 of each width, 63 per pass); 236 pulses (62.4%) scored on the RTL's records of 14 runs (63, 63, 63, 39, 0 and 8 by pass), 142 on the reference model's records of the other 18; width 1 4.8%, 2 78.6%, 4 97.6%, 8 to 128 100%, 256 92.9%; per pass 90.5%, 90.5%, 81.0%, 84.1%, 87.3%, 82.5%; the RTL's records equal the model's on all 14 RTL runs (4,127 records). Release 1.0, four passes: 84.9% of 252 |
 | reported S/N over NumPy's S/N (median per width) | `make accuracy` | within 20% | 0.817 (width 1), 0.865 (2), 0.924 (4), 0.988 (8), 1.005 (16), 1.032 (32), 1.042 (64), 1.069 (128), 1.115 (256); found pulses between 0.803 and 1.257, three of width 256 above 1.2 |
 | width-1 S/N kept by the tree over the 1,024 pass-0 trials | `make accuracy-narrow` | none | mean 0.693 of brute force (0.618 to 1.000, under 0.8 at 97.3% of trials); mean 0.796 of exact per-row delays |
 | baseline within 0.1 sigma of SciPy's median filter over the equivalent window, after the 4,000-sample warm-up | `make accuracy` | 99% of samples | level-2 series of the runs (the RTL's for its 14 runs, the model's for the rest) pooled by pass: 99.01% (pass 0), 99.16% (1), 98.21% (2), 99.32% (3), 98.75% (4), 98.84% (5); 41 of 128 (run, beam, pass) groups under 99% (lowest 92.06%); the specified algorithm in NumPy on white noise 99.64% to 99.77%, 97.59% on a 3-sigma sine drift |
