@@ -202,6 +202,13 @@ Results
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
+``make synth`` on the present RTL (commit ``084ba94``) gave 1,170,708 cells, 263,166
+registers, 1,742 macros and 4,091,383 um^2, with setup met by 79 ps on the layout estimate and
+no RAM over 4,096 bits built from flops, in 158 s on 8 threads at a peak of 10.1 GB. The run
+before it, on ``35ebced``, found the scheduler's array of last data starts (512 x 10 bits, eight
+rows a beam) built from flops and failed. That array now holds one word a beam with a slice per
+pass (64 x 60 bits).
+
 ``make synth`` on the six-pass RTL (commit ``f261cb8``) gave 1,111,070 cells, 254,687
 registers, 1,742 macros and 4,083,938 um^2, with setup met by 35 ps on the layout estimate and
 no RAM over 4,096 bits built from flops. It ran beside other jobs on 8 threads. A run before

@@ -38,9 +38,10 @@ packed memory map, three-bit pass fields and the valid-range work of closed bloc
 review R30), and the fixes that its closure called for. The writer takes every block close in
 the cycle it arrives and flushes closed groups in the background, level 2 takes the next job's
 descriptor while a job runs and fills a tile's upper half behind the drain, per-stream arrays
-hold eight rows a beam indexed {beam, pass} from one definition in `rtl/izs_defs.vh`, tree1 and
-scrunch register their inputs, and the layout holds RAM macro inputs to the edge of their
-tables. It is not a release. Release 1.1 waits for full-size synthesis, the layout of the units
+hold eight rows a beam indexed {beam, pass} from one definition in `rtl/izs_defs.vh` (the
+scheduler keeps its last data start per beam, a slice per pass, so that it stays under the RAM
+limit in flops), tree1 and scrunch register their inputs, and the layout holds RAM macro inputs
+to the edge of their tables. It is not a release. Release 1.1 waits for the layout of the units
 not yet laid out on their present RTL, the netlist test and `make accuracy` on this RTL, and for
 the misses in the known issues.
 
@@ -139,7 +140,7 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 | mutants | `make mutants` | 30, at most 2 waived | 32 rows (30 drawn for release 1.0 and M31 to M34 drawn later from the per-pass logic of the scheduler and the decimation, less M27 and M31, whose lines are gone): 30 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 112 s inside `.ci/run` on `35ebced` |
 | line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | six passes: 99.7% of lines and 99.0% of branches (97.8% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 89 of 89 cover points, 151 of 151 runs passed and merged, in the test step of `.ci/run` on `35ebced`; release 1.0 (`55bf92c`): 99.8% and 99.1%, 83 of 83 |
 | CI run time | `.ci/run` | at most 60 minutes on a quiet machine | six passes: 2,633 s (43.9 minutes) on a clean clone of `35ebced` with an empty HOME on an 8-core machine, with no simulation, synthesis or layout beside it: lint 11 s, elab 2 s, failure count 16 s, test 2,589 s (151 coverage runs and 2 simulator runs, 153 passed), coverage report 3 s, mutants 112 s and formal 246 s beside the test step. Before the tests ran once each: 3,151 s on `20ef7fc`, the same way. Release 1.0: 2,162 s on `0319cab`, the same way |
-| full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | six passes (commit `f261cb8`, before the stream arrays grew to eight rows a beam): 1,111,070 cells, 254,687 registers, 1,742 macros, 4.08 mm^2, setup met with 35 ps to spare on the layout estimate, no RAM over 4,096 bits in flops; release 1.0 (commit `968264f`): 997,567 cells, 240,932 registers, 1,364 macros, 2.90 mm^2, +41 ps |
+| full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | six passes, on `084ba94` (this tree's RTL): 1,170,708 cells, 263,166 registers, 1,742 macros, 4.09 mm^2, setup met with 79 ps to spare on the layout estimate, no RAM over 4,096 bits in flops (158 s on 8 threads, 10.1 GB); the run before on `35ebced` found the scheduler's last-start array (512 x 10 bits) built from flops and failed; release 1.0 (commit `968264f`): 997,567 cells, 240,932 registers, 1,364 macros, 2.90 mm^2, +41 ps |
 | layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | present RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit: `izs_wdma`, `izs_sched`, `izs_scrunch` and `izs_tree1` meet every check (the first two also with RAM macro inputs held to their table edge), with equivalence proved; `izs_rdma`, `izs_tree2`, `izs_detrend` and `izs_cand` not laid out on their present RTL; `izs_regs`, `izs_ingest` and `izs_boxcar` unchanged since their six-pass calls, which met every check; the shorter netlist test not run on the present netlists; see the known issues. Six-pass RTL before the fixes (`4248d31`): `izs_tree1` missed WC setup by 168.3 ps, `izs_tree2` slew by 5.3 ps, `izs_scrunch` BC hold by 0.3 ps, and equivalence gave no answer on `izs_wdma` and `izs_sched`; the shorter netlist test passed on its eleven unit netlists. Release 1.0's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block, and every block meets every check in its last call: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch`, `izs_tree1` (8), `izs_tree2`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8); `izs_tree1` and `izs_tree2` with the long-wire slew steps of `syn/config.mk` (worst slew slack at WC 10.0 ps and 14.7 ps), `izs_wdma` with the dont-use list set before the floorplan's timing repair and a hold margin of 15 ps; the shorter top-level test passed on the netlists of all eleven units (see the known issues). Layout sign-off of release 1.0 is this one call per block. The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call is not a release criterion |
 
 ## Known issues
@@ -225,7 +226,8 @@ specification or the requirements, or a feature not yet built.
     `izs_regs`), and the valid input of `izs_skid`, which enables every data register of the
     slice, as in `izs_wdma`'s and `izs_rdma`'s input slices. None of these units missed on it.
 - The level-1 delay lines grew from 34.1 to 49.7 Mbit at 64 beams (456 to 672 macros) and the
-  writer's packing buffers from 21.0 to 29.4 Mbit (`make synth`).
+  writer's packing buffers from 21.0 to 29.4 Mbit against release 1.0 (`make synth` on
+  `f261cb8`; the run on `084ba94` has the same 1,742 macros).
 - The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call,
   which is not a release criterion, has not run.
 - The top-level test on the netlists passed in its shorter form only. `make
@@ -369,5 +371,3 @@ specification or the requirements, or a feature not yet built.
   runs from the writer's event input `wb_blk` through the hard-shed lookup of the job slots to
   `tc_valid_reg`. The `prove` task of the scheduler's proof file, which `make formal` does not
   run, gave no answer within its 400 s limit on the present RTL and was not run before.
-- `make synth` has not run on the present RTL. The per-stream arrays of the scheduler, the
-  writer, tree1 and the record stream grew from six to eight rows a beam.
