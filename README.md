@@ -175,7 +175,9 @@ specification or the requirements, or a feature not yet built.
   NumPy version of the specified algorithm gives the same figures on the same series, and on
   the same noise without pulses 99.84% to 100% (`make accuracy-baseline-twin
   ACC_TWIN_RUN=p4_1`), so this is pulse energy in the series and the scatter of the level-3
-  points, not a departure of the design (R11). Pass 5 was not checked this way.
+  points, not a departure of the design (R11). On pass 5 (`make accuracy-baseline-twin
+  ACC_TWIN_RUN=p5_0`) the same algorithm gives 98.00% to 100% by beam with the pulses and
+  99.39% to 100% on the same noise without them.
 - A wide pulse at S/N 10 gives survivors over hundreds of trials, which fill the 32-record cap
   of its job (STORM) and can hide another pulse in the same job (`make accuracy`).
 - The STOP runs of this tree ran on commits that hold one of the two drain fixes each:
