@@ -81,7 +81,8 @@ primitives ``izs_skid`` and ``izs_fifo``. A unit runs at 64 beams unless it is p
 ``MAX_BEAMS`` makes it smaller. Such a unit runs at 8 beams, the least size that the
 specification allows. Most of the large units hold per-lane logic that does not depend on
 ``MAX_BEAMS``, so they stay past 40,000 cells at any size and are laid out whole. The cell
-counts are those of synthesis, run on the RTL of commit ``66b450f``.
+counts are those of synthesis, run on the four-pass RTL of commit ``66b450f``, and set the
+beam count of each unit. They were not taken again for six passes.
 
 =========== ========= ============== ============= ==================================================
 Block       Beams     Cells, 64      Cells, 8      Reason
@@ -175,7 +176,7 @@ valid range.
 
 The shorter form passed on the netlists of commit ``af29371``, the RTL of release 1.0 with the writer
 change, in 4,328 s (10.5 ms a cycle) at 0.1 GB. The binary of ``make pd-top-vl-build`` was run
-by hand outside make, with the plusargs and random start of ``make pd-top-test-vl-short``
+outside make, with the plusargs and random start of ``make pd-top-test-vl-short``
 (``SEED`` 1). The test ran 411,193 cycles, checked 307,200 level-1 words and 45,150 level-2
 samples against the model, and released its one job, whose 32 candidates and summary matched
 the model's records. It ran beside another netlist run for its first 18 minutes and beside a
@@ -279,8 +280,8 @@ the one ``syn/config.mk`` and ``syn/izs_top.sdc``, with ``PD_THREADS`` 4 for ``i
 call synthesized the block, laid it out, checked the equivalence of the routed netlist and ran
 the reset check of the synthesized netlist, and its summary is the row. The commit column names
 the commit at the start of the layout, which for ``izs_wdma``, ``izs_boxcar`` and ``izs_cand``
-was also the commit at the start of the call. Every commit named holds the present RTL of its
-block. ``11ff6ff`` is the first with the present ``izs_wdma``, whose jobs take their live-row
+was also the commit at the start of the call. Every commit named holds the RTL of release 1.0
+for its block. ``11ff6ff`` is the first with the present ``izs_wdma``, whose jobs take their live-row
 count from the first data sample of the block, and every other unit has the same RTL in all of
 them. The ``izs_wdma`` call ran on ``968264f`` with the layout settings of ``2e1e4e4`` (below).
 In the steps of a block the commits differ only in the flow: ``132f68b`` is the flow before the
@@ -349,8 +350,8 @@ commits. The router's flow took 955 s and 819 s, where it had taken 3,159 s and 
 ``d241bcf``, and the worst slew slack at WC was +51.6 ps and +76.0 ps. We ran each call under
 ``/usr/bin/time`` and sampled the memory of all its processes every 15 s. The call column is the
 largest sampled sum, or the peak of the largest process where that was higher, and the other
-columns are the peaks of each step. The ``izs_wdma`` row is its first call on the present RTL
-(``11ff6ff``), in which synthesis ended between two samples.
+columns are the peaks of each step. The ``izs_wdma`` row is its first call on the RTL of
+release 1.0 (``11ff6ff``), in which synthesis ended between two samples.
 
 =========== ======= ====== =========== =========== =========
 Block       Call    Router Equivalence Synthesis   Wall, s
@@ -363,7 +364,7 @@ izs_wdma    2.2 GB  2.2 GB 0.6 GB      not sampled       569
 The calls of ``izs_boxcar`` and ``izs_cand`` took at most 6.9 GB together, while both were in
 equivalence.
 
-On the present RTL the first call of ``izs_wdma`` (commit ``11ff6ff``, the flow of that commit)
+On the RTL of release 1.0 the first call of ``izs_wdma`` (commit ``11ff6ff``, the flow of that commit)
 missed the slew limit of 320 ps at WC on 12 pins, by up to 221.1 ps. The pins lie on three
 nets of the input skid buffer (``u_in_skid``), each driven by an ``INVxp33`` behind one bit of
 ``skid_data_reg`` (bits 108, 124 and 126) and loading an AO332 and an AO32. The nets have 57 to
@@ -575,10 +576,11 @@ izs_sched   8     f52cc94    40,330     8,128.6    113.4    59.6    493.8    11.
 Equivalence in two links
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every block but ``izs_ingest`` and ``izs_tree1`` is proved in one job, the routed netlist
-against the RTL reference with the synthesis stages as hints. For those two the single job
-gave no answer within 3,600 s, because the checker found no relation between the registers of
-the two designs and the reset leaves most of them unset. We prove them in two links instead
+Every block but ``izs_ingest``, ``izs_tree1`` and ``izs_cand`` is proved in one job, the routed
+netlist against the RTL reference with the synthesis stages as hints. For the first two the
+single job gave no answer within 3,600 s, because the checker found no relation between the
+registers of the two designs and the reset leaves most of them unset, and the six-pass
+``izs_cand`` gave none within 1,215 s. We prove them in two links instead
 (``make pd-eq-BLOCK``, also the equivalence step of ``make pnr``, for the blocks of
 ``PD_EQ_CUT``), and the step passes only when both links exit with 0:
 
@@ -690,7 +692,7 @@ Three more settings were tried in ``izs_tree2``, one call each:
   nets, and sized their drivers ``rebuffer48878`` and ``rebuffer49071`` up to BUFx24. The call
   met every check. Its worst slew pin is ``rebuffer48880/A`` again, at 305.3 ps on 329 um of
   wire (57.8 fF), 14.7 ps inside the limit. A slew repair alone, ``repair_design -slew_margin
-  20`` on the same ``4_cts.odb`` with the WC libraries, run by hand, also sized
+  20`` on the same ``4_cts.odb`` with the WC libraries, run outside the flow, also sized
   ``rebuffer48878`` to BUFx24, so it is the added slew repair after the timing repair, and not
   the length limit, that mends this net.
 
@@ -746,7 +748,7 @@ checker's list, the reset sets 445 registers of the synthesized netlist and leav
 The checker suggests letting unset registers be chosen after the reset or taking unknown bits
 of the reference as don't-care. Each of these lets something off, so neither was tried, and
 the check counts as a failure.
-On the present RTL (commit ``4ae64ee``) the same job again ended with no answer after 3,185 s
+On the RTL of release 1.0 (commit ``4ae64ee``) the same job again ended with no answer after 3,185 s
 of its 3,600 s budget, for the same reasons: no relation was found between the registers, 13
 registers of the reference have no partner, and the reset leaves registers unset.
 In the call of ``make pnr PD_BLOCKS=ingest`` on commit ``9788ff6``, with the two-link route, the
@@ -822,8 +824,8 @@ Halo 10 um, utilization 30%, 0.5       -23.6    40.3    781.5     2.0  163,938
 Unmet items
 -----------
 
-Every block meets every check in a call of its own, and the shorter top-level test passed on
-the netlists of all eleven units. For release 1.0, layout sign-off is one call of ``make pnr
+On the RTL of release 1.0 every block meets every check in a call of its own, and the shorter
+top-level test passed on the netlists of all eleven units. For release 1.0, layout sign-off is one call of ``make pnr
 PD_BLOCKS=BLOCK`` per block, and the netlist test is the shorter top-level test on the eleven
 unit netlists. The items below are what has not been run or tried, and none of them is a
 release criterion.

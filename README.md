@@ -95,11 +95,11 @@ test input files.
 | `make check-failure-count` | a deliberate test bug in a copy of the tree (one checker assertion inverted): `top_pass0` must then print `TEST FAILED` and its make target must fail |
 | `make vtest` | the same tests built with Verilator, one build per testbench |
 | `make formal` | small-size proofs with SymbiYosys and the same properties as simulation checkers |
-| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy against its test |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` (32 rows), each on a copy against its test |
 | `make coverage` | line, branch and cover-point coverage of every test under Verilator: the runs (`make cov-test`) and the merge and report (`make coverage-report`, in CI after the test step) |
 | `make accuracy` | pulse recovery against NumPy brute-force dedispersion and the baseline against SciPy's median filter, on the reference model for every run and on the RTL for the runs of `ACC_RTL_RUNS` (outside CI) |
 | `make accuracy-narrow` | the width-1 S/N that the tree keeps at every pass-0 trial (outside CI) |
-| `make perf` | the full-load run at 64 beams with utilization and job latency (outside CI, 77 minutes on a quiet machine, 160 on a shared one) |
+| `make perf` | the full-load run at 64 beams with utilization and job latency (outside CI, 71 minutes in its last run, beside a CI run and layout calls) |
 | `make perf-fence` | one beam in pass 0 with jobs that follow each other directly: the carry fence's wait and the job latency (outside CI) |
 | `make synth`, `make pnr` | full-size synthesis, and layout unit by unit with equivalence and netlist reset checks (outside CI) |
 
@@ -116,11 +116,11 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 
 | figure | target | requirement | measured |
 |---|---|---|---|
-| dropped spectra and shed passes over two native blocks at 64 beams, all six passes, 400-cycle memory latency on reads and writes, random backpressure | `make perf` | no dropped spectrum, no shed pass | on `f52cc94`, whose RTL is this tree's: 0 dropped, 0 shed over all 4,097 frames, 252 of 252 measured jobs with their own summary (native blocks 1 and 2; every measured job of passes 2 to 5 is block 0 of its stream, so later pass-5 blocks are not reached), 4,239 s and 3.2 GB beside a CI run and layout calls |
+| dropped spectra and shed passes over two native blocks at 64 beams, all six passes, 400-cycle memory latency on reads and writes, random backpressure | `make perf` | no dropped spectrum, no shed pass | on `f52cc94`, whose RTL is this tree's but for the scheduler's last-start array (`084ba94`): 0 dropped, 0 shed over all 4,097 frames, 252 of 252 measured jobs with their own summary (native blocks 1 and 2; every measured job of passes 2 to 5 is block 0 of its stream, so later pass-5 blocks are not reached), 4,239 s and 3.2 GB beside a CI run and layout calls |
 | utilization at that load | `make perf` | reported | tree1 51.5%, tree2 48.5%, back end 38.7%, AXI write 0.217 and read 0.236 beats per cycle (0.333 while the measured jobs run), 32 reads outstanding at most, the same as before the closure fixes (`4248d31`); release 1.0 with four passes (and writes answered after 40 to 80 cycles): tree1 49.6%, tree2 46.9%, back end 37.4%, write 0.211, read 0.236 and 0.332 |
 | candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | on `f52cc94`: at most 0.581 block periods over the 252 measured jobs (0.484, 0.534, 0.556, 0.577, 0.581 and 0.571 by pass), 0.584 over all 378 jobs of the run; 0.664 and 0.669 before the job hand-over (`4248d31`) |
 | STOP 32 frames after native boundary 2,048 at 64 beams with six passes, output ready (design review R30) | `make perf-stop` | STOPPING and every record within 1.5 block periods | on `b2b26f5` (the level-2 job hand-over and fill ahead, without the writer's close path and the input slices): STOPPING 1.327 block periods (42,752,824 cycles), records at most 1.334 (beam 62 pass 3 block 0), 634 of 634 jobs with their own summary, 0 dropped, 0 shed. The model counts 7,548.1 tile periods left at STOP (382 jobs closed by STOP, 4,652.1 periods for 7,136 tiles); the design took 5,664 cycles per tile period left (5,656 for a whole tile at full rate), with tree2 busy 90.6% of the drain. Before the hand-over (`4248d31`): STOPPING 1.496, records at most 1.501, 6,370 cycles per tile period left |
-| the same with `PASS_EN` bits 1 to 5 cleared at boundary 2,048 | `make perf-stop-passes` | STOPPING and every record within 1.5 block periods, no dropped spectrum | on `6c02ab3` (the writer's close path, without the level-2 hand-over): 0 dropped, 0 shed, STOPPING 1.397 block periods, records at most 1.398, 574 of 574 jobs with their own summary, the model counts 7,064.0 tile periods left. On `41f3468` (the level-2 hand-over without the close path): STOPPING 1.233, records at most 1.234, 5,636 cycles per tile period left, and 256 spectra dropped as before the close path. On `35ebced`, this tree's RTL with both fixes: 0 dropped, 0 shed, STOPPING 1.234 block periods (39,752,256 cycles), records at most 1.235 (beam 63 pass 0 block 2), 574 of 574 jobs with their own summary, the model counts 7,048.0 tile periods left, 5,640 cycles per tile period left (1,850 s, 6.0 GB) |
+| the same with `PASS_EN` bits 1 to 5 cleared at boundary 2,048 | `make perf-stop-passes` | STOPPING and every record within 1.5 block periods, no dropped spectrum | on `6c02ab3` (the writer's close path, without the level-2 hand-over): 0 dropped, 0 shed, STOPPING 1.397 block periods, records at most 1.398, 574 of 574 jobs with their own summary, the model counts 7,064.0 tile periods left. On `41f3468` (the level-2 hand-over without the close path): STOPPING 1.233, records at most 1.234, 5,636 cycles per tile period left, and 256 spectra dropped as before the close path. On `35ebced`, with both fixes and this tree's RTL but for the scheduler's last-start array: 0 dropped, 0 shed, STOPPING 1.234 block periods (39,752,256 cycles), records at most 1.235 (beam 63 pass 0 block 2), 574 of 574 jobs with their own summary, the model counts 7,048.0 tile periods left, 5,640 cycles per tile period left (1,850 s, 6.0 GB) |
 | `BEAMS` 64 to 32 at native boundary 1,024, 32 to 64 at 2,048 and a remap change at 3,072, six passes, reads and writes answered after 400 to 800 cycles, random backpressure | `make perf-beams` | no dropped spectrum, no shed pass, every closed block's summary within 1.5 block periods, the added beams' first blocks searched | on `6c02ab3` (the writer's close path): 0 dropped, 0 shed, 0 missing over 4,716 frames; 533 of 533 measured jobs with their own summary, latency at most 0.939 block periods; the 192 last blocks of the removed beams (160 closed early) all summarized, at most 0.782; the first pass-0 and pass-1 blocks of the 32 added beams (64 jobs) summarized within 0.600, with 8 of 8 pulses injected there found (the first blocks of passes 2 to 5 end after frame 5,122, past the run); 104 jobs with CFG_EDGE from the remap change; every summary's flags, sample and live-row count as the schedule gives them (3,487 s, 2.8 GB) |
 | candidate latency and carry fence gap with one beam in pass 0, frames every 320 cycles and the output held for two blocks, so that jobs follow each other directly, writes answered after 400 to 800 cycles | `make perf-fence` | within 1.5 block periods | 6 jobs, none dropped or shed, latency at most 0.020 block periods (655,667 cycles); in the 4 jobs that followed the previous one directly the first carry read came 774 to 850 cycles after the first tile read (1 cycle in the others), the last carry write of the previous job having taken 638 to 808 cycles to its response |
 | pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | six passes, on `4248d31` and `17b6dc3` (the same RTL, before the closure fixes): 86.0% (325 of 378: 42 of each width, 63 per pass); 236 pulses (62.4%) scored on the RTL's records of 14 runs (63, 63, 63, 39, 0 and 8 by pass), 142 on the reference model's records of the other 18; width 1 4.8%, 2 78.6%, 4 97.6%, 8 to 128 100%, 256 92.9%; per pass 90.5%, 90.5%, 81.0%, 84.1%, 87.3%, 82.5%; the RTL's records equal the model's on all 14 RTL runs (4,127 records). Release 1.0, four passes: 84.9% of 252 |
@@ -136,7 +136,7 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 | fill of a closed block's tile at 400-cycle latency | `make test` (`rdma_vend`) | up to vend rounded to 8 positions | 2,064 beats in 2,471 cycles at vend 1,024 and 1,031, 3,088 in 3,495 at 1,536, 4,096 in 4,503 at 2,047 |
 | back-end cycles per round of 1,024 samples | `make test` (`back_rate`) | none | 1,181.6, with 7 descriptors taken while a job ran and 160.6 idle cycles of a series at a job change |
 | level 1 held by block closes, 64 beams, every stream closed in two walks of 544 closes behind full traffic, writes answered after 400 to 800 cycles | `make test` (`wdma_close`, `wdma_close_paced`) | 0 cycles per close, and DONE within 2,048 x N cycles of a walk of N closes (specification, Block closes) | 0 cycles held; the last walk (224 closes) done 76,457 and 69,922 cycles after its last close against 458,752; before the close path 131,594 cycles held over the walks, 1,722 at most for one close |
-| proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 246 s inside `.ci/run` on `35ebced` (this tree's RTL); 230 s on `20ef7fc` before the closure fixes |
+| proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 246 s inside `.ci/run` on `35ebced` (this tree's RTL but for the scheduler's last-start array); 230 s on `20ef7fc` before the closure fixes |
 | mutants | `make mutants` | 30, at most 2 waived | 32 rows (30 drawn for release 1.0 and M31 to M34 drawn later from the per-pass logic of the scheduler and the decimation, less M27 and M31, whose lines are gone): 30 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 112 s inside `.ci/run` on `35ebced` |
 | line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | six passes: 99.7% of lines and 99.0% of branches (97.8% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 89 of 89 cover points, 151 of 151 runs passed and merged, in the test step of `.ci/run` on `35ebced`; release 1.0 (`55bf92c`): 99.8% and 99.1%, 83 of 83 |
 | CI run time | `.ci/run` | at most 60 minutes on a quiet machine | six passes: 2,633 s (43.9 minutes) on a clean clone of `35ebced` with an empty HOME on an 8-core machine, with no simulation, synthesis or layout beside it: lint 11 s, elab 2 s, failure count 16 s, test 2,589 s (151 coverage runs and 2 simulator runs, 153 passed), coverage report 3 s, mutants 112 s and formal 246 s beside the test step. Before the tests ran once each: 3,151 s on `20ef7fc`, the same way. Release 1.0: 2,162 s on `0319cab`, the same way |
@@ -314,7 +314,7 @@ specification or the requirements, or a feature not yet built.
   that states the same rule at the same point, 14 only in part and 44 not at all, among them
   the order and progress of the FIFOs, most of the tree2 buffer and engine properties, beat
   delivery and burst lengths in the fetcher, and the pending-commit rules of the register
-  block. Those are checked only by the proofs and the `formal_sva_*` unit tests. The table
+  block. Those are checked only by the proofs and their simulation forms (`formal_sva_*`, run by `make formal`). The table
   of every property is in *Izmir-SPS test plan*, Proof properties at the top level.
 - Mutant M16 is waived on an argument from the code. An eqy run on a copy did not prove it,
   because the change is only to a reset value and eqy compares registers from any state.
