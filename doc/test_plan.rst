@@ -64,7 +64,8 @@ Unit tests
        left closed
    * - tree1
      - random rows against a direct tree model for each pass, cycles per tree
-       (160 pass 0, 96 decimated), trial 0 against the plain sum, restart
+       with the trees of one pass back to back (at most 160 in pass 0 and
+       128 in each of passes 1 to 5), trial 0 against the plain sum, restart
        after a data start
    * - wdma
      - burst shapes and addresses for every beam phase, 4 KiB splits, block
@@ -368,17 +369,20 @@ or had one set of live rows over its samples, or if no candidate of a
 CFG_EDGE job was checked. Every record is also compared bit for bit with
 the model, so the summary's count is checked as well.
 
-The model self-test (``top_model_selftest``) holds counts worked out by hand
-for beam 1 in passes 1 and 2. It covers blocks that end on a straddling
+The model self-test (``top_model_selftest``) holds fixed expected counts
+for beam 1 in passes 1 and 2, which are the live channels of each mask
+under an identity remap. It covers blocks that end on a straddling
 sample, a mid-block data start with samples of the old mask before it,
 three data starts in one block, a block skipped with a count of zero that
 ends on a straddle into a live mask, and a STOP that falls before the
 sample of a configuration data start.
 
-We ran the tests below on the writer that takes the first data sample's
-count, the first seven with ``make test-NAME SEED=1 BEAMS=2`` and the last
-two in ``make test SEED=1 BEAMS=2``. The whole list (``make test QUICK=0``)
-was not run for these figures.
+We ran the tests below on the RTL and testbench of commit ``87f90ae``,
+the first that holds both the writer and the model that take the first
+data sample's count. The first seven ran with ``make test-NAME SEED=1
+BEAMS=2`` and the last two in ``make test SEED=1 BEAMS=2``. The whole list
+(``make test QUICK=0``) was not run for these figures, and they have not
+been updated for later RTL.
 
 .. list-table::
    :header-rows: 1
@@ -509,9 +513,8 @@ Random tests
 Each random test draws beam count, enabled passes, masks, remap tables
 (monotonic, with a few broken entries), zero-DM, decimation modes,
 threshold, pulses (width, DM, amplitude, arrival), noise, memory latency,
-ready patterns and error responses. Runs in CI use ``BEAMS=2`` and short
-blocks of traffic so that each stays under a minute. Longer seeds run
-outside CI.
+ready patterns and error responses. CI runs them with ``SEED=1`` and
+``BEAMS=2``. Other seeds run outside CI.
 
 Targets
 -------
@@ -592,9 +595,9 @@ Every assertion of a bound checker, of the invariant checker and of
 action block. At the end of a top-level test the testbench adds its own
 error count to it. The test prints ``TEST PASSED`` only when the sum is
 zero, and otherwise ``TEST FAILED`` with the sum and both parts. The unit
-testbenches that bind checkers, and the ``formal_sva_*`` tests that run
-on them, apply the same rule to their closing line. The make target of a
-test also still needs exit status 0 from the simulator.
+testbenches that bind checkers, and the ``formal_sva_*`` runs of
+``make formal`` on them, apply the same rule to their closing line. The
+make target of a test also still needs exit status 0 from the simulator.
 
 We checked the rule on a deliberate test bug in a copy of the tree, never
 in the product. ``scripts/check_failure_count.py`` copies the working tree
@@ -605,8 +608,8 @@ runs ``make test-top_pass0 SEED=1 BEAMS=2`` in the copy. The script fails
 unless the planted assertion fired, no line starts with ``TEST PASSED``,
 the closing line gives a nonzero assertion count and the make target
 fails. A missing log or a run over its time limit also fails it. The
-script runs the simulator only. The Verilator run in the table was made by
-hand.
+script runs the simulator only. The Verilator run in the table was made
+outside make and outside the script.
 
 .. list-table:: ``top_pass0`` with the planted fault
    :header-rows: 1
@@ -641,9 +644,10 @@ Whether a top-level test reaches that case was not measured.
 The table gives, for every property of those checkers, the top-level
 checker that states the same rule at the same point. We read both sides of
 each row. "In part" names a check that covers only some of the rule, and
-the rest is unchecked at the top level. 9 of the 67 properties are carried,
-14 in part and 44 not at all. These are checked only by the proofs and the
-``formal_sva_*`` unit tests, which is a known issue.
+the rest is unchecked at the top level. 10 of the 70 properties are
+carried, 15 in part and 45 not at all. These are checked only by the
+proofs and by their simulation forms (``formal_sva_*``), which run under
+``make formal`` and not in ``make test``. This is a known issue.
 
 .. list-table:: FIFOs and register slice (``izs_fifo_formal_chk``)
    :header-rows: 1
@@ -690,6 +694,9 @@ the rest is unchecked at the top level. 9 of the 67 properties are carried,
    * - ``a_drain_not_filled``
      - ``izs_tree2_chk.a_fill_not_drain``
      - carried
+   * - ``a_env_vend``
+     - ``izs_tree2_chk.a_vend_range``
+     - carried
    * - ``a_env_close``
      - ``izs_tree2_chk.a_done_hi_free``
      - in part: the upper half must be free when the tile closes, the
@@ -709,12 +716,17 @@ the rest is unchecked at the top level. 9 of the 67 properties are carried,
      - ``izs_tree2_chk.a_fill_behind_drain``
      - in part: the write must lie behind the drain's word, not behind a
        whole read burst that the last round has passed
+   * - ``a_tile_drain_vend``
+     - ``izs_tree2_chk.a_vend_pos``, ``izs_tree2_chk.a_vend_last``
+     - in part: checked at the lane output, where every round must end at
+       the vend taken when its tile closed, in fill order. The drain's own
+       vend at its start is unchecked
    * - ``a_compute_not_drained``, ``a_fill_hi_free``, ``a_fill_lo_free``
        (on the buffer state), ``a_write_not_computing``,
        ``a_compute_owns``, ``a_drain_owns``, ``a_tile_not_refilled``,
        ``a_tile_computed_once``, ``a_tile_compute_tile``,
-       ``a_tile_compute_ends``, ``a_tile_drained_once``,
-       ``a_tile_drain_desc``, ``a_tile_drain_ends``,
+       ``a_tile_compute_vend``, ``a_tile_compute_ends``,
+       ``a_tile_drained_once``, ``a_tile_drain_desc``, ``a_tile_drain_ends``,
        ``a_compute_no_idle``, ``a_drain_no_idle``, ``a_hi_level_exact``,
        ``a_lo_level_exact``
      - none
