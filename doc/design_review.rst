@@ -15,10 +15,15 @@ trial, written from the requirements. Row R30 comes from a review of the
 passes at 16 and 32, which also found the budgets, the packed memory map and
 the ring identity by block bits 3:2 sound for six passes.
 
-Every covering test named below is in the test list, and all of them passed
-in the test step of the last CI run. ``make perf`` and ``make accuracy`` ran on
-the six-pass RTL, and the figures quoted from them are those of the README's
-results.
+Every covering test named below is in the test list. All of them passed in
+the test step of ``.ci/run`` on a clean clone of commit ``35ebced``, which
+passed 153 tests in 2,633 s. The RTL has changed since only in
+``izs_sched`` (commit ``084ba94``, which keeps the last data start array per
+beam with a slice per pass). On that RTL the 21 scheduler unit tests and
+nine top-level tests were run in the simulator and passed, and the rest of
+the list has not been run again. ``make perf`` and ``make accuracy`` ran on
+the six-pass RTL, and the figures quoted from them are those of the
+README's results.
 
 .. list-table::
    :header-rows: 1
@@ -46,7 +51,11 @@ results.
      - The skip of trials below 512 in passes 1 to 3 is required (96 cycles
        per decimated tree), per-beam sample phases spread the decimated
        work, and the FIFO holds one whole frame.
-     - ``tree1_basic`` and ``tree1_random`` (cycles per tree per pass, checked for pass 0 only; a decimated tree takes 128 cycles back to back, see the README), ``top_linerate`` (whole frames at line rate), ``make perf`` (drops at full load)
+     - ``tree1_basic`` and ``tree1_random`` (cycles per tree with the trees
+       of one pass back to back, checked at 160 for pass 0 and 128 for each
+       of passes 1 to 5, and the rate of pass-0 trees mixed with decimated
+       ones printed but not checked), ``top_linerate`` (whole frames at line
+       rate), ``make perf`` (drops at full load)
    * - R3
      - 8-bit saturating rows clip wherever two channels share a row. A
        uniform 1/f^2 map of a 1.5:1 band at mean 128 clips half the time in
@@ -199,7 +208,8 @@ results.
        and lowering every S/N by the same.
      - serious
      - The factor is sqrt(pi/2), 20534 in Q2.14.
-     - ``make accuracy`` (robust sigma over the standard deviation of the noise, 0.992 to 0.995)
+     - ``make accuracy`` (robust sigma over the standard deviation of the
+       noise, 0.991 to 0.994)
    * - R21
      - STOP is written in the first frame of block 4 while a read of job 0's
        tile 10 is held. The OPEN of block 4 reaches the scheduler after
@@ -361,7 +371,10 @@ results.
      - ``tree2_vend``, ``tree2_vend_random`` (tile cycles against valid
        length), ``rdma_vend``, ``back_short``, ``top_model_selftest`` (the
        model's count of tile periods), ``top_stop_six``; ``make perf-stop``
-       (STOPPING 1.327 periods beside 7,548 tile periods left, records at
-       most 1.334) and ``make perf-stop-passes`` (1.233 periods beside
-       7,048, records at most 1.234, 256 spectra dropped at the change, a
-       miss)
+       on ``b2b26f5`` (STOPPING 1.327 periods beside 7,548 tile periods
+       left, records at most 1.334); ``make perf-stop-passes`` on
+       ``35ebced`` (0 dropped, 0 shed, STOPPING 1.234 periods beside 7,048.0
+       tile periods left in the model, records at most 1.235, targets met)
+       and before on ``41f3468``, which had the level-2 hand-over without
+       the writer's close path (STOPPING 1.233, records at most 1.234, 256
+       spectra dropped at the change)
