@@ -138,7 +138,7 @@ registers, inside the libraries as well, start from values drawn from the seed.
 ``make pd-top-test-vl-short`` runs ``top_pass0`` stopped after 300 frames. The stop closes
 block 0 as a job that runs through all eleven units to its 32 candidates, which are checked
 against the reference model. On the RTL it takes 412,679 cycles (``make pd-top-rtl``), where
-``top_pass0`` takes 1,095,123.
+``top_pass0`` takes 1,095,123 under Verilator (``make pd-top-rtl-vl``).
 
 Speed of the netlist test
 ~~~~~~~~~~~~~~~~~~~~~~~~~

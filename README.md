@@ -310,8 +310,9 @@ specification or the requirements, or a feature not yet built.
   against 1.5 block periods). The case at 64 beams is not run.
 - The five proof-form checkers (`izs_*_formal_chk.sv`) are not bound in the top-level tests,
   because some of their environment rules are stricter than what the engine promises (the
-  scheduler's writer contract is one). Of their 67 properties, 9 are carried at the top level by a unit checker
-  that states the same rule at the same point, 14 only in part and 44 not at all, among them
+  scheduler's writer contract is one). Of their 70 properties, 10 are carried at the top level
+  by a unit checker that states the same rule at the same point, 15 only in part and 45 not at
+  all, among them
   the order and progress of the FIFOs, most of the tree2 buffer and engine properties, beat
   delivery and burst lengths in the fetcher, and the pending-commit rules of the register
   block. Those are checked only by the proofs and their simulation forms (`formal_sva_*`, run by `make formal`). The table
