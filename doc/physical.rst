@@ -538,18 +538,18 @@ macro tables and the worst slew of a RAM input pin. The control call of ``izs_wd
 platform libraries (``ee7ae2c-dirty``) and reproduced the third ``izs_wdma`` call of the six-pass
 table exactly.
 
-=========== ===== ============== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== ======= ======
-Block       Beams Commit         Cells    Area um^2   WC setup WC hold BC setup BC hold Slew  RAM inputs over   Equivalence Reset Time, s Memory
-=========== ===== ============== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== ======= ======
-izs_wdma    8     ee7ae2c          97,615   168,282.7     81.9    55.8    512.2    12.6 0     0 (120.1 ps)      no answer   pass      763 3.6 GB
-izs_wdma    8     ee7ae2c-dirty    65,792   165,670.0    120.6    53.8    506.6    11.4 0     6,168 (811.6 ps)  no answer   pass      668 3.0 GB
-izs_boxcar  64    ee7ae2c         244,968    36,149.7    127.7    35.3    505.4     7.5 0     0 (98.2 ps)       proved      pass      561 3.4 GB
-izs_regs    64    ee7ae2c          11,924     8,737.7    220.1    79.7    563.5    28.3 0     0 (96.7 ps)       proved      pass       63 0.5 GB
-izs_rdma    64    ee7ae2c          18,844     5,170.9    640.4    56.8    733.3    11.7 0     0 (90.0 ps)       proved      pass       87 0.5 GB
-izs_sched   8     ee7ae2c          35,500     7,428.2    222.2    55.1    570.2    12.4 0     0 (93.7 ps)       no answer   pass      140 1.3 GB
-izs_ingest  8     ee7ae2c          44,530     9,510.5    203.4    35.0    746.0    10.0 0     0 (97.0 ps)       not run     not run   144 0.9 GB
-izs_cand    8     ee7ae2c         230,440    36,581.2    128.2    37.4    501.4    10.6 0     no macro          proved      pass      558 3.2 GB
-=========== ===== ============== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== ======= ======
+=========== ===== ============== ======== =========== ======== ======= ======== ======= ===== ================= =========== ======= ======= ======
+Block       Beams Commit         Cells    Area um^2   WC setup WC hold BC setup BC hold Slew  RAM inputs over   Equivalence Reset   Time, s Memory
+=========== ===== ============== ======== =========== ======== ======= ======== ======= ===== ================= =========== ======= ======= ======
+izs_wdma    8     ee7ae2c          97,615   168,282.7     81.9    55.8    512.2    12.6 0     0 (120.1 ps)      no answer   pass        763 3.6 GB
+izs_wdma    8     ee7ae2c-dirty    65,792   165,670.0    120.6    53.8    506.6    11.4 0     6,168 (811.6 ps)  no answer   pass        668 3.0 GB
+izs_boxcar  64    ee7ae2c         244,968    36,149.7    127.7    35.3    505.4     7.5 0     0 (98.2 ps)       proved      pass        561 3.4 GB
+izs_regs    64    ee7ae2c          11,924     8,737.7    220.1    79.7    563.5    28.3 0     0 (96.7 ps)       proved      pass         63 0.5 GB
+izs_rdma    64    ee7ae2c          18,844     5,170.9    640.4    56.8    733.3    11.7 0     0 (90.0 ps)       proved      pass         87 0.5 GB
+izs_sched   8     ee7ae2c          35,500     7,428.2    222.2    55.1    570.2    12.4 0     0 (93.7 ps)       no answer   pass        140 1.3 GB
+izs_ingest  8     ee7ae2c          44,530     9,510.5    203.4    35.0    746.0    10.0 0     0 (97.0 ps)       not run     not run     144 0.9 GB
+izs_cand    8     ee7ae2c         230,440    36,581.2    128.2    37.4    501.4    10.6 0     no macro          proved      pass        558 3.2 GB
+=========== ===== ============== ======== =========== ======== ======= ======== ======= ===== ================= =========== ======= ======= ======
 
 - The limit costs ``izs_wdma`` 31,823 cells and 1.6% of area. The slew repair after placement put
   in 9,496 buffers (2,182 without the limit) and the hold repair after global routing 12,556
@@ -572,6 +572,32 @@ Block       Beams Commit   Cells    Area um^2   WC setup WC hold BC setup BC hol
 izs_wdma    8     f52cc94    86,176   166,802.1    109.4    59.3    504.8    14.4 0     0 (123.2 ps)      proved      pass      468
 izs_sched   8     f52cc94    40,330     8,128.6    113.4    59.6    493.8    11.9 0     0 (94.1 ps)       proved      pass      139
 =========== ===== ======== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== =======
+
+The last calls ran on commit ``084ba94``, the RTL of this tree, in which the scheduler keeps its
+last data starts in a word per beam (the full-size synthesis had found its array of eight rows a
+beam built from flops). They are one call of ``make pnr PD_BLOCKS=BLOCK`` per unit, one after
+the other at ``PD_THREADS`` 8, with the limit on RAM macro inputs, beside the STOP and beam runs
+of ``make perf-stop`` and ``make perf-beams``, the RTL runs of ``make accuracy`` and the build of
+the netlist test, at a load of 6 to 14 on 8 cores. Time is the wall time of the call, and memory
+the peak of its largest process.
+
+=========== ===== ======== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== ======= ======
+Block       Beams Commit   Cells    Area um^2   WC setup WC hold BC setup BC hold Slew  RAM inputs over   Equivalence Reset Time, s Memory
+=========== ===== ======== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== ======= ======
+izs_rdma    64    084ba94    18,206     5,135.2    494.8    50.4    643.1     8.9 0     0 (90.4 ps)       proved      pass       52 0.5 GB
+izs_sched   8     084ba94    39,665     8,059.1    153.1    44.8    541.6    11.9 0     0 (97.2 ps)       proved      pass      120 1.0 GB
+izs_detrend 64    084ba94   121,260    17,216.0     84.2    37.4    521.0     9.7 0     no macro          proved      pass      245 2.3 GB
+izs_cand    8     084ba94   237,268    37,306.4    105.7    27.3    520.9    10.5 0     no macro          proved      pass      326 3.3 GB
+izs_scrunch 64    084ba94    67,864   216,176.4    215.8    57.8    838.1    14.7 0     0 (105.1 ps)      proved      pass      163 2.9 GB
+izs_tree2   64    084ba94   178,956   200,346.8    199.3    38.5    848.0    10.5 0     0 (102.6 ps)      proved      pass      549 5.2 GB
+=========== ===== ======== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== ======= ======
+
+- Every unit above meets every check in its first call on this RTL. ``izs_cand`` is proved in
+  two links, the others by the direct job.
+- ``izs_sched`` keeps 153.1 ps at WC, against 113.4 ps on ``f52cc94``.
+- ``izs_scrunch`` and ``izs_tree2`` meet every check with the limit, which they had not been laid
+  out with before. ``izs_tree2``, whose six-pass call had ended two pins 5.3 ps over the slew
+  limit, has no pin over it.
 
 Equivalence in two links
 ~~~~~~~~~~~~~~~~~~~~~~~~
