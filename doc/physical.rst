@@ -528,8 +528,8 @@ izs_tree1   8     c1198c3   222,357   348,243.5    104.9    54.9    631.1    15.
   left. The BC hold slack at the pair queue pin moved between -28.6 and +15.5 ps over the three
   calls with no change near it, so a later call can miss there by a few ps. The delay-line read
   path is not among the worst paths of any of the three calls. Its own slack was not extracted.
-- ``izs_rdma``, ``izs_tree2``, ``izs_detrend`` and ``izs_cand`` have not been laid out on their
-  new RTL, and the shorter netlist test has not run on the new netlists.
+- ``izs_rdma``, ``izs_tree2``, ``izs_detrend`` and ``izs_cand`` were laid out on their new RTL
+  later, with the limit (last table of this section).
 
 The second table holds the calls with the limit on RAM macro inputs (commit ``ee7ae2c``), on the
 RTL of commit ``a3c4436``, which is the six-pass RTL before the fixes. Its ``Slew`` column counts
@@ -558,7 +558,8 @@ izs_cand    8     ee7ae2c         230,440    36,581.2    128.2    37.4    501.4 
 - ``izs_regs`` and ``izs_rdma`` ran in one call. ``izs_ingest`` ran as ``make pd-layout-ingest``,
   without equivalence and the reset check, because its two-link equivalence takes up to 1,791 s.
   ``izs_cand`` holds no macro at 8 beams and proved in two links.
-- ``izs_scrunch``, ``izs_tree1`` and ``izs_tree2`` have not been laid out with the limit.
+- ``izs_scrunch``, ``izs_tree1`` and ``izs_tree2`` were laid out with the limit later, on the
+  present RTL (last table of this section).
 
 ``izs_wdma`` and ``izs_sched`` then ran on their new RTL with the limit, in one call of ``make pnr
 PD_BLOCKS="wdma sched"`` at ``PD_THREADS`` 2 on commit ``f52cc94``, whose RTL is that of the
@@ -590,14 +591,24 @@ izs_detrend 64    084ba94   121,260    17,216.0     84.2    37.4    521.0     9.
 izs_cand    8     084ba94   237,268    37,306.4    105.7    27.3    520.9    10.5 0     no macro          proved      pass      326 3.3 GB
 izs_scrunch 64    084ba94    67,864   216,176.4    215.8    57.8    838.1    14.7 0     0 (105.1 ps)      proved      pass      163 2.9 GB
 izs_tree2   64    084ba94   178,956   200,346.8    199.3    38.5    848.0    10.5 0     0 (102.6 ps)      proved      pass      549 5.2 GB
+izs_tree1   8     084ba94   250,680   349,432.0     25.5    49.2    749.6    10.9 0     0 (111.9 ps)      proved      pass      794 5.9 GB
+izs_ingest  8     084ba94    44,530     9,510.5    203.4    35.0    746.0    10.0 0     0 (97.0 ps)       proved      pass      121 0.9 GB
 =========== ===== ======== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== ======= ======
 
-- Every unit above meets every check in its first call on this RTL. ``izs_cand`` is proved in
-  two links, the others by the direct job.
+- Every unit above meets every check in its first call on this RTL. ``izs_cand``, ``izs_tree1``
+  and ``izs_ingest`` are proved in two links, the others by the direct job.
 - ``izs_sched`` keeps 153.1 ps at WC, against 113.4 ps on ``f52cc94``.
 - ``izs_scrunch`` and ``izs_tree2`` meet every check with the limit, which they had not been laid
   out with before. ``izs_tree2``, whose six-pass call had ended two pins 5.3 ps over the slew
   limit, has no pin over it.
+- ``izs_tree1`` met every check in its first call with the limit, with 25.5 ps of WC setup
+  slack against 104.9 ps in its last call without it, and 28,323 cells more than that call.
+- ``izs_ingest`` has the RTL of its ``ee7ae2c`` call and gives the same layout. Its equivalence
+  and reset check, not run in that call, pass here (two links, 1.6 s and 22.4 s).
+- With ``izs_wdma`` (``f52cc94``) and ``izs_regs`` and ``izs_boxcar`` (``ee7ae2c``), whose RTL has not
+  changed since those calls, every unit of this tree has met every check on its present RTL with
+  the limit. The primitives ``izs_skid`` and ``izs_fifo``, which hold no macro, are unchanged
+  since release 1.0 and met every check then.
 
 Equivalence in two links
 ~~~~~~~~~~~~~~~~~~~~~~~~
