@@ -119,7 +119,7 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 | dropped spectra and shed passes over two native blocks at 64 beams, all six passes, 400-cycle memory latency on reads and writes, random backpressure | `make perf` | no dropped spectrum, no shed pass | on `f52cc94`, whose RTL is this tree's but for the scheduler's last-start array (`084ba94`): 0 dropped, 0 shed over all 4,097 frames, 252 of 252 measured jobs with their own summary (native blocks 1 and 2; every measured job of passes 2 to 5 is block 0 of its stream, so later pass-5 blocks are not reached), 4,239 s and 3.2 GB beside a CI run and layout calls |
 | utilization at that load | `make perf` | reported | tree1 51.5%, tree2 48.5%, back end 38.7%, AXI write 0.217 and read 0.236 beats per cycle (0.333 while the measured jobs run), 32 reads outstanding at most, the same as before the closure fixes (`4248d31`); release 1.0 with four passes (and writes answered after 40 to 80 cycles): tree1 49.6%, tree2 46.9%, back end 37.4%, write 0.211, read 0.236 and 0.332 |
 | candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | on `f52cc94`: at most 0.581 block periods over the 252 measured jobs (0.484, 0.534, 0.556, 0.577, 0.581 and 0.571 by pass), 0.584 over all 378 jobs of the run; 0.664 and 0.669 before the job hand-over (`4248d31`) |
-| STOP 32 frames after native boundary 2,048 at 64 beams with six passes, output ready (design review R30) | `make perf-stop` | STOPPING and every record within 1.5 block periods | on `b2b26f5` (the level-2 job hand-over and fill ahead, without the writer's close path and the input slices): STOPPING 1.327 block periods (42,752,824 cycles), records at most 1.334 (beam 62 pass 3 block 0), 634 of 634 jobs with their own summary, 0 dropped, 0 shed. The model counts 7,548.1 tile periods left at STOP (382 jobs closed by STOP, 4,652.1 periods for 7,136 tiles); the design took 5,664 cycles per tile period left (5,656 for a whole tile at full rate), with tree2 busy 90.6% of the drain. Before the hand-over (`4248d31`): STOPPING 1.496, records at most 1.501, 6,370 cycles per tile period left |
+| STOP 32 frames after native boundary 2,048 at 64 beams with six passes, output ready (design review R30) | `make perf-stop` | STOPPING and every record within 1.5 block periods | on `084ba94`, this tree's RTL: STOPPING 1.327 block periods (42,759,997 cycles), records at most 1.334 (beam 62 pass 3 block 0), 634 of 634 jobs with their own summary, 0 dropped, 0 shed. The model counts 7,548.1 tile periods left at STOP (382 jobs closed by STOP, 4,652.1 periods for 7,136 tiles); the design took 5,665 cycles per tile period left (5,656 for a whole tile at full rate), with tree2 busy 90.6% of the drain (2,346 s, 4.7 GB). On `b2b26f5` (the level-2 job hand-over and fill ahead, without the writer's close path and the input slices): STOPPING 1.327 (42,752,824 cycles), records at most 1.334, 5,664 cycles per tile period left. Before the hand-over (`4248d31`): STOPPING 1.496, records at most 1.501, 6,370 cycles per tile period left |
 | the same with `PASS_EN` bits 1 to 5 cleared at boundary 2,048 | `make perf-stop-passes` | STOPPING and every record within 1.5 block periods, no dropped spectrum | on `6c02ab3` (the writer's close path, without the level-2 hand-over): 0 dropped, 0 shed, STOPPING 1.397 block periods, records at most 1.398, 574 of 574 jobs with their own summary, the model counts 7,064.0 tile periods left. On `41f3468` (the level-2 hand-over without the close path): STOPPING 1.233, records at most 1.234, 5,636 cycles per tile period left, and 256 spectra dropped as before the close path. On `35ebced`, with both fixes and this tree's RTL but for the scheduler's last-start array: 0 dropped, 0 shed, STOPPING 1.234 block periods (39,752,256 cycles), records at most 1.235 (beam 63 pass 0 block 2), 574 of 574 jobs with their own summary, the model counts 7,048.0 tile periods left, 5,640 cycles per tile period left (1,850 s, 6.0 GB) |
 | `BEAMS` 64 to 32 at native boundary 1,024, 32 to 64 at 2,048 and a remap change at 3,072, six passes, reads and writes answered after 400 to 800 cycles, random backpressure | `make perf-beams` | no dropped spectrum, no shed pass, every closed block's summary within 1.5 block periods, the added beams' first blocks searched | on `6c02ab3` (the writer's close path): 0 dropped, 0 shed, 0 missing over 4,716 frames; 533 of 533 measured jobs with their own summary, latency at most 0.939 block periods; the 192 last blocks of the removed beams (160 closed early) all summarized, at most 0.782; the first pass-0 and pass-1 blocks of the 32 added beams (64 jobs) summarized within 0.600, with 8 of 8 pulses injected there found (the first blocks of passes 2 to 5 end after frame 5,122, past the run); 104 jobs with CFG_EDGE from the remap change; every summary's flags, sample and live-row count as the schedule gives them (3,487 s, 2.8 GB) |
 | candidate latency and carry fence gap with one beam in pass 0, frames every 320 cycles and the output held for two blocks, so that jobs follow each other directly, writes answered after 400 to 800 cycles | `make perf-fence` | within 1.5 block periods | 6 jobs, none dropped or shed, latency at most 0.020 block periods (655,667 cycles); in the 4 jobs that followed the previous one directly the first carry read came 774 to 850 cycles after the first tile read (1 cycle in the others), the last carry write of the previous job having taken 638 to 808 cycles to its response |
@@ -141,7 +141,7 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 | line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | six passes: 99.7% of lines and 99.0% of branches (97.8% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 89 of 89 cover points, 151 of 151 runs passed and merged, in the test step of `.ci/run` on `35ebced`; release 1.0 (`55bf92c`): 99.8% and 99.1%, 83 of 83 |
 | CI run time | `.ci/run` | at most 60 minutes on a quiet machine | six passes: 2,633 s (43.9 minutes) on a clean clone of `35ebced` with an empty HOME on an 8-core machine, with no simulation, synthesis or layout beside it: lint 11 s, elab 2 s, failure count 16 s, test 2,589 s (151 coverage runs and 2 simulator runs, 153 passed), coverage report 3 s, mutants 112 s and formal 246 s beside the test step. Before the tests ran once each: 3,151 s on `20ef7fc`, the same way. Release 1.0: 2,162 s on `0319cab`, the same way |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | six passes, on `084ba94` (this tree's RTL): 1,170,708 cells, 263,166 registers, 1,742 macros, 4.09 mm^2, setup met with 79 ps to spare on the layout estimate, no RAM over 4,096 bits in flops (158 s on 8 threads, 10.1 GB); the run before on `35ebced` found the scheduler's last-start array (512 x 10 bits) built from flops and failed; release 1.0 (commit `968264f`): 997,567 cells, 240,932 registers, 1,364 macros, 2.90 mm^2, +41 ps |
-| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | present RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit: `izs_wdma`, `izs_sched`, `izs_scrunch` and `izs_tree1` meet every check (the first two also with RAM macro inputs held to their table edge), with equivalence proved; `izs_rdma`, `izs_tree2`, `izs_detrend` and `izs_cand` not laid out on their present RTL; `izs_regs`, `izs_ingest` and `izs_boxcar` unchanged since their six-pass calls, which met every check; the shorter netlist test not run on the present netlists; see the known issues. Six-pass RTL before the fixes (`4248d31`): `izs_tree1` missed WC setup by 168.3 ps, `izs_tree2` slew by 5.3 ps, `izs_scrunch` BC hold by 0.3 ps, and equivalence gave no answer on `izs_wdma` and `izs_sched`; the shorter netlist test passed on its eleven unit netlists. Release 1.0's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block, and every block meets every check in its last call: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch`, `izs_tree1` (8), `izs_tree2`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8); `izs_tree1` and `izs_tree2` with the long-wire slew steps of `syn/config.mk` (worst slew slack at WC 10.0 ps and 14.7 ps), `izs_wdma` with the dont-use list set before the floorplan's timing repair and a hold margin of 15 ps; the shorter top-level test passed on the netlists of all eleven units (see the known issues). Layout sign-off of release 1.0 is this one call per block. The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call is not a release criterion |
+| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | this tree's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit with RAM macro inputs held to the edge of their tables, and every unit meets every check with equivalence proved and the netlist reset check passed: `izs_rdma`, `izs_sched`, `izs_ingest`, `izs_scrunch`, `izs_tree1`, `izs_tree2`, `izs_detrend` and `izs_cand` on `084ba94`, each in its first call (least WC setup slack +25.5 ps, `izs_tree1`), `izs_wdma` on `f52cc94` and `izs_regs` and `izs_boxcar` on `ee7ae2c`, whose RTL has not changed since, and the primitives `izs_skid` and `izs_fifo` as in release 1.0; NETLIST_TEST. Six-pass RTL before the fixes (`4248d31`): `izs_tree1` missed WC setup by 168.3 ps, `izs_tree2` slew by 5.3 ps, `izs_scrunch` BC hold by 0.3 ps, and equivalence gave no answer on `izs_wdma` and `izs_sched`; the shorter netlist test passed on its eleven unit netlists. Release 1.0's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block, and every block meets every check in its last call: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch`, `izs_tree1` (8), `izs_tree2`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8); `izs_tree1` and `izs_tree2` with the long-wire slew steps of `syn/config.mk` (worst slew slack at WC 10.0 ps and 14.7 ps), `izs_wdma` with the dont-use list set before the floorplan's timing repair and a hold margin of 15 ps; the shorter top-level test passed on the netlists of all eleven units (see the known issues). Layout sign-off of release 1.0 is this one call per block. The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call is not a release criterion |
 
 ## Known issues
 
@@ -200,33 +200,18 @@ specification or the requirements, or a feature not yet built.
   the added beams either, because they end after frame 5,122.
 - `make perf` answers writes after 400 to 800 cycles, as `make perf-fence` does. The release
   1.0 figures of `make perf` were measured with writes answered after 40 to 80 cycles.
-- Layout of the present RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit
-  (`doc/physical.rst`, Layout after the closure fixes):
-  - `izs_wdma` and `izs_sched` meet every check, with equivalence proved by the direct job,
-    both in calls of their own and in one call with RAM macro inputs held to the edge of
-    their tables (on `f52cc94`: `izs_wdma` 86,176 cells, WC setup +109.4 ps, no RAM input pin
-    over 227 ps, worst 123.2 ps; `izs_sched` 40,330 cells, +113.4 ps).
-  - `izs_scrunch` (64 beams) meets every check in its first call and `izs_tree1` (8 beams) in
-    its third, with a slew margin of 15% (WC setup +104.9 ps, 6.1 ps of slew slack left), both
-    without the macro input limit. The first `izs_tree1` call missed WC setup by 94.3 ps and BC
-    hold by 28.6 ps, the second one slew pin by 8.3 ps. Its BC hold at a pin of the pair queue
-    macro moved between -28.6 and +15.5 ps over the three calls with no change near it.
-  - `izs_rdma`, `izs_tree2`, `izs_detrend` and `izs_cand` (its record stream) have not been laid
-    out on their present RTL, and `izs_scrunch`, `izs_tree1` and `izs_tree2` have not been laid
-    out with the macro input limit. One call of the first five on the present RTL with the
-    limit was stopped unfinished, to leave the cores to a CI run. `izs_tree2`'s six-pass call
-    ended two pins 5.3 ps over the slew limit, on a net that detours through congestion after
-    the last slew repair, and stands as the last measure of that unit.
-  - With the macro input limit on the RTL before these fixes (`a3c4436`), `izs_regs`,
-    `izs_rdma`, `izs_boxcar` and `izs_cand` meet every check, and the layout of `izs_ingest`
-    meets every check of its own (its equivalence and reset check were not run). The limit
-    cost `izs_wdma` 31,823 cells (slew and hold buffers) and 1.6% of area there.
-  - In the layout of a unit every input path is padded for hold against a clock tree of 400 to
-    900 ps, which is what tree1 and scrunch missed on. A structural count of the RTL lists the
-    inputs of the other units that reach a RAM address or deep logic before their first
-    register (among them `wb_*` of `izs_sched`, `cfg_beams` of `izs_ingest`, `mask_rd_beam` of
-    `izs_regs`), and the valid input of `izs_skid`, which enables every data register of the
-    slice, as in `izs_wdma`'s and `izs_rdma`'s input slices. None of these units missed on it.
+- The layout of `izs_tree1` met every check on this tree's RTL with 25.5 ps of WC setup slack
+  (`doc/physical.rst`, Layout after the closure fixes). Its earlier calls on the same RTL
+  without the macro input limit missed WC setup by 94.3 ps and BC hold by 28.6 ps, then slew by
+  8.3 ps, and its BC hold at a pin of the pair queue macro moved between -28.6 and +15.5 ps over
+  three calls with no change near it, so a later call can miss by a few ps.
+- In the layout of a unit every input path is padded for hold against a clock tree of 400 to
+  900 ps, which is what tree1 and scrunch missed on before their inputs were registered. A
+  structural count of the RTL lists the inputs of the other units that reach a RAM address or
+  deep logic before their first register (among them `wb_*` of `izs_sched`, `cfg_beams` of
+  `izs_ingest`, `mask_rd_beam` of `izs_regs`), and the valid input of `izs_skid`, which enables
+  every data register of the slice, as in `izs_wdma`'s and `izs_rdma`'s input slices. None of
+  these units missed on it.
 - The level-1 delay lines grew from 34.1 to 49.7 Mbit at 64 beams (456 to 672 macros) and the
   writer's packing buffers from 21.0 to 29.4 Mbit against release 1.0 (`make synth` on
   `f261cb8`; the run on `084ba94` has the same 1,742 macros).
@@ -369,8 +354,8 @@ specification or the requirements, or a feature not yet built.
   a walk of 224 closes, within the specification's 2,048 x N). A sample beat of a stream whose
   close still waits is held on the input, which happens only when a beam or pass returns within
   a few frames of its close.
-- `izs_sched` keeps 52.4 ps of WC setup slack in its own layout (113.4 ps in the call with the
-  macro input limit), against 243.9 ps before its stream arrays grew by a third. The worst path
-  runs from the writer's event input `wb_blk` through the hard-shed lookup of the job slots to
-  `tc_valid_reg`. The `prove` task of the scheduler's proof file, which `make formal` does not
+- `izs_sched` keeps 153.1 ps of WC setup slack on this tree's RTL (52.4 and 113.4 ps in earlier
+  calls), against 243.9 ps before its stream arrays grew by a third. In the 52.4 ps call the
+  worst path ran from the writer's event input `wb_blk` through the hard-shed lookup of the job
+  slots to `tc_valid_reg`. The `prove` task of the scheduler's proof file, which `make formal` does not
   run, gave no answer within its 400 s limit on the present RTL and was not run before.
