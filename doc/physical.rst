@@ -165,6 +165,12 @@ and ranked ``-O1``, ``-O2`` and ``-Os`` in another order. Only the step from ``-
 ``-O0`` the compile takes as long as at ``-O0`` (``izs_scrunch``) or 1.5 times as long
 (``izs_tree2``).
 
+On the RTL of this tree (commit ``084ba94``) the eleven units at 8 beams synthesize to 876,435
+cells, and ``make pd-top-test-vl-short`` passed in 5,089 s at a peak of 5.0 GB, of which the
+libraries took 2,745 s and the run 2,304 s (7.2 ms a cycle), beside layout, perf and accuracy
+runs at a load of 6 to 14. It ran 319,647 cycles and checked 307,200 level-1 words, 45,150
+level-2 samples and the 32 candidates and summary of its one job against the model.
+
 On the six-pass RTL (commit ``e2206fb``) the eleven units at 8 beams synthesize to 861,624
 cells, and ``make pd-top-test-vl-short`` passed in 2,057 s (6.4 ms a cycle) at 0.1 GB, beside
 other jobs at a load of 14 to 18. The test ran 319,647 cycles, the same count as on the RTL
