@@ -116,11 +116,11 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 
 | figure | target | requirement | measured |
 |---|---|---|---|
-| dropped spectra and shed passes over two native blocks at 64 beams, all six passes, 400-cycle memory latency on reads and writes, random backpressure | `make perf` | no dropped spectrum, no shed pass | on `f52cc94`, whose RTL is this tree's but for the scheduler's last-start array (`084ba94`): 0 dropped, 0 shed over all 4,097 frames, 252 of 252 measured jobs with their own summary (native blocks 1 and 2; every measured job of passes 2 to 5 is block 0 of its stream, so later pass-5 blocks are not reached), 4,239 s and 3.2 GB beside a CI run and layout calls |
-| utilization at that load | `make perf` | reported | tree1 51.5%, tree2 48.5%, back end 38.7%, AXI write 0.217 and read 0.236 beats per cycle (0.333 while the measured jobs run), 32 reads outstanding at most, the same as before the closure fixes (`4248d31`); release 1.0 with four passes (and writes answered after 40 to 80 cycles): tree1 49.6%, tree2 46.9%, back end 37.4%, write 0.211, read 0.236 and 0.332 |
-| candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | on `f52cc94`: at most 0.581 block periods over the 252 measured jobs (0.484, 0.534, 0.556, 0.577, 0.581 and 0.571 by pass), 0.584 over all 378 jobs of the run; 0.664 and 0.669 before the job hand-over (`4248d31`) |
+| dropped spectra and shed passes over two native blocks at 64 beams, all six passes, 400-cycle memory latency on reads and writes, random backpressure | `make perf` | no dropped spectrum, no shed pass | on `084ba94`, this tree's RTL: 0 dropped, 0 shed over all 4,097 frames, 252 of 252 measured jobs with their own summary (native blocks 1 and 2; every measured job of passes 2 to 5 is block 0 of its stream, so later pass-5 blocks are not reached), 2,990 s and 4.9 GB beside other runs; the same on `f52cc94` (4,239 s) |
+| utilization at that load | `make perf` | reported | on `084ba94`: tree1 51.5%, tree2 48.5%, back end 38.7%, AXI write 0.217 and read 0.236 beats per cycle (0.333 while the measured jobs run), 32 reads outstanding at most, the same as on `f52cc94` and before the closure fixes (`4248d31`); release 1.0 with four passes (and writes answered after 40 to 80 cycles): tree1 49.6%, tree2 46.9%, back end 37.4%, write 0.211, read 0.236 and 0.332 |
+| candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | on `084ba94` and on `f52cc94` alike: at most 0.581 block periods over the 252 measured jobs (0.484, 0.534, 0.556, 0.577, 0.581 and 0.571 by pass), 0.584 over all 378 jobs of the run; 0.664 and 0.669 before the job hand-over (`4248d31`) |
 | STOP 32 frames after native boundary 2,048 at 64 beams with six passes, output ready (design review R30) | `make perf-stop` | STOPPING and every record within 1.5 block periods | on `084ba94`, this tree's RTL: STOPPING 1.327 block periods (42,759,997 cycles), records at most 1.334 (beam 62 pass 3 block 0), 634 of 634 jobs with their own summary, 0 dropped, 0 shed. The model counts 7,548.1 tile periods left at STOP (382 jobs closed by STOP, 4,652.1 periods for 7,136 tiles); the design took 5,665 cycles per tile period left (5,656 for a whole tile at full rate), with tree2 busy 90.6% of the drain (2,346 s, 4.7 GB). On `b2b26f5` (the level-2 job hand-over and fill ahead, without the writer's close path and the input slices): STOPPING 1.327 (42,752,824 cycles), records at most 1.334, 5,664 cycles per tile period left. Before the hand-over (`4248d31`): STOPPING 1.496, records at most 1.501, 6,370 cycles per tile period left |
-| the same with `PASS_EN` bits 1 to 5 cleared at boundary 2,048 | `make perf-stop-passes` | STOPPING and every record within 1.5 block periods, no dropped spectrum | on `6c02ab3` (the writer's close path, without the level-2 hand-over): 0 dropped, 0 shed, STOPPING 1.397 block periods, records at most 1.398, 574 of 574 jobs with their own summary, the model counts 7,064.0 tile periods left. On `41f3468` (the level-2 hand-over without the close path): STOPPING 1.233, records at most 1.234, 5,636 cycles per tile period left, and 256 spectra dropped as before the close path. On `35ebced`, with both fixes and this tree's RTL but for the scheduler's last-start array: 0 dropped, 0 shed, STOPPING 1.234 block periods (39,752,256 cycles), records at most 1.235 (beam 63 pass 0 block 2), 574 of 574 jobs with their own summary, the model counts 7,048.0 tile periods left, 5,640 cycles per tile period left (1,850 s, 6.0 GB) |
+| the same with `PASS_EN` bits 1 to 5 cleared at boundary 2,048 | `make perf-stop-passes` | STOPPING and every record within 1.5 block periods, no dropped spectrum | on `6c02ab3` (the writer's close path, without the level-2 hand-over): 0 dropped, 0 shed, STOPPING 1.397 block periods, records at most 1.398, 574 of 574 jobs with their own summary, the model counts 7,064.0 tile periods left. On `41f3468` (the level-2 hand-over without the close path): STOPPING 1.233, records at most 1.234, 5,636 cycles per tile period left, and 256 spectra dropped as before the close path. On `084ba94`, this tree's RTL with both fixes: 0 dropped, 0 shed, STOPPING 1.234 block periods (39,752,256 cycles), records at most 1.235 (beam 63 pass 0 block 2), 574 of 574 jobs with their own summary, the model counts 7,048.0 tile periods left (288 jobs closed at the boundary, 3,576.0 periods for 4,608 tiles), 5,640 cycles per tile period left (2,536 s, 4.2 GB); the same figures on `35ebced` |
 | `BEAMS` 64 to 32 at native boundary 1,024, 32 to 64 at 2,048 and a remap change at 3,072, six passes, reads and writes answered after 400 to 800 cycles, random backpressure | `make perf-beams` | no dropped spectrum, no shed pass, every closed block's summary within 1.5 block periods, the added beams' first blocks searched | on `084ba94`, this tree's RTL: 0 dropped, 0 shed, 0 missing over 4,647 frames; 533 of 533 measured jobs with their own summary, latency at most 0.831 block periods (beam 31 pass 3 block 0); the 192 last blocks of the removed beams (160 closed early) all summarized, at most 0.694; the first pass-0 and pass-1 blocks of the 32 added beams (64 jobs) summarized within 0.539, with 8 of 8 pulses injected there found (the first blocks of passes 2 to 5 end after frame 5,122, past the run); 104 jobs with CFG_EDGE from the remap change, live rows 730 before it and 503 after; every summary's PARTIAL and CFG_EDGE flags checked against the schedule (3,435 s, 2.8 GB). On `6c02ab3` (the writer's close path): the same counts over 4,716 frames, latency at most 0.939, removed beams' last blocks at most 0.782, added beams' first blocks within 0.600 (3,487 s, 2.8 GB) |
 | candidate latency and carry fence gap with one beam in pass 0, frames every 320 cycles and the output held for two blocks, so that jobs follow each other directly, writes answered after 400 to 800 cycles | `make perf-fence` | within 1.5 block periods | 6 jobs, none dropped or shed, latency at most 0.020 block periods (655,667 cycles); in the 4 jobs that followed the previous one directly the first carry read came 774 to 850 cycles after the first tile read (1 cycle in the others), the last carry write of the previous job having taken 638 to 808 cycles to its response |
 | pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | six passes, on `4248d31` and `17b6dc3` (the same RTL, before the closure fixes): 86.0% (325 of 378: 42 of each width, 63 per pass); 236 pulses (62.4%) scored on the RTL's records of 14 runs (63, 63, 63, 39, 0 and 8 by pass), 142 on the reference model's records of the other 18; width 1 4.8%, 2 78.6%, 4 97.6%, 8 to 128 100%, 256 92.9%; per pass 90.5%, 90.5%, 81.0%, 84.1%, 87.3%, 82.5%; the RTL's records equal the model's on all 14 RTL runs (4,127 records). Release 1.0, four passes: 84.9% of 252 |
@@ -180,16 +180,12 @@ specification or the requirements, or a feature not yet built.
   99.39% to 100% on the same noise without them.
 - A wide pulse at S/N 10 gives survivors over hundreds of trials, which fill the 32-record cap
   of its job (STORM) and can hide another pulse in the same job (`make accuracy`).
-- The STOP runs of this tree ran on commits that hold one of the two drain fixes each:
-  `make perf-stop` on `b2b26f5` (the level-2 hand-over), `make perf-stop-passes` on
-  `6c02ab3` (the writer's close path) and on `41f3468` (the hand-over alone, which still drops
-  256 spectra), and `make perf-beams` on `6c02ab3`. `make perf-stop-passes` ran again on
-  this tree's RTL (`35ebced`) and met its targets. `make perf-stop` and `make perf-beams` have
-  not run on it. Each STOP run grows to 3 to 6 GB in the simulator during its drain. The
-  steady state of pass 5 needs about 33 native blocks of input, which `make perf` (native blocks 1 and 2) does not reach. tree1 was busy
-  51.5% at full load against 58% in the architecture notes, about 96 cycles per decimated tree
-  on average where `tree1_random` takes 128 back to back. What the busy count takes in has not
-  been checked.
+- `make perf-stop`, `make perf-stop-passes` and `make perf-beams` ran on this tree's RTL
+  (`084ba94`) and met their targets. Each STOP run grows to 4 to 6 GB in the simulator during its
+  drain. The steady state of pass 5 needs about 33 native blocks of input, which `make perf`
+  (native blocks 1 and 2) does not reach. tree1 was busy 51.5% at full load against 58% in the
+  architecture notes, about 96 cycles per decimated tree on average where `tree1_random` takes
+  128 back to back. What the busy count takes in has not been checked.
 - Two consecutive native blocks after every pass of every beam has had a full block (native
   blocks 33 and 34, about 1.16 G cycles) have not been run. `make perf-steady` (the simulator)
   and `make perf-steady-vlt` (Verilator with `PERF_THREADS` threads) set the run up. The
