@@ -123,10 +123,10 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 | the same with `PASS_EN` bits 1 to 5 cleared at boundary 2,048 | `make perf-stop-passes` | STOPPING and every record within 1.5 block periods, no dropped spectrum | on `6c02ab3` (the writer's close path, without the level-2 hand-over): 0 dropped, 0 shed, STOPPING 1.397 block periods, records at most 1.398, 574 of 574 jobs with their own summary, the model counts 7,064.0 tile periods left. On `41f3468` (the level-2 hand-over without the close path): STOPPING 1.233, records at most 1.234, 5,636 cycles per tile period left, and 256 spectra dropped as before the close path. On `084ba94`, this tree's RTL with both fixes: 0 dropped, 0 shed, STOPPING 1.234 block periods (39,752,256 cycles), records at most 1.235 (beam 63 pass 0 block 2), 574 of 574 jobs with their own summary, the model counts 7,048.0 tile periods left (288 jobs closed at the boundary, 3,576.0 periods for 4,608 tiles), 5,640 cycles per tile period left (2,536 s, 4.2 GB); the same figures on `35ebced` |
 | `BEAMS` 64 to 32 at native boundary 1,024, 32 to 64 at 2,048 and a remap change at 3,072, six passes, reads and writes answered after 400 to 800 cycles, random backpressure | `make perf-beams` | no dropped spectrum, no shed pass, every closed block's summary within 1.5 block periods, the added beams' first blocks searched | on `084ba94`, this tree's RTL: 0 dropped, 0 shed, 0 missing over 4,647 frames; 533 of 533 measured jobs with their own summary, latency at most 0.831 block periods (beam 31 pass 3 block 0); the 192 last blocks of the removed beams (160 closed early) all summarized, at most 0.694; the first pass-0 and pass-1 blocks of the 32 added beams (64 jobs) summarized within 0.539, with 8 of 8 pulses injected there found (the first blocks of passes 2 to 5 end after frame 5,122, past the run); 104 jobs with CFG_EDGE from the remap change, live rows 730 before it and 503 after; every summary's PARTIAL and CFG_EDGE flags checked against the schedule (3,435 s, 2.8 GB). On `6c02ab3` (the writer's close path): the same counts over 4,716 frames, latency at most 0.939, removed beams' last blocks at most 0.782, added beams' first blocks within 0.600 (3,487 s, 2.8 GB) |
 | candidate latency and carry fence gap with one beam in pass 0, frames every 320 cycles and the output held for two blocks, so that jobs follow each other directly, writes answered after 400 to 800 cycles | `make perf-fence` | within 1.5 block periods | 6 jobs, none dropped or shed, latency at most 0.020 block periods (655,667 cycles); in the 4 jobs that followed the previous one directly the first carry read came 774 to 850 cycles after the first tile read (1 cycle in the others), the last carry write of the previous job having taken 638 to 808 cycles to its response |
-| pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | six passes, on `4248d31` and `17b6dc3` (the same RTL, before the closure fixes): 86.0% (325 of 378: 42 of each width, 63 per pass); 236 pulses (62.4%) scored on the RTL's records of 14 runs (63, 63, 63, 39, 0 and 8 by pass), 142 on the reference model's records of the other 18; width 1 4.8%, 2 78.6%, 4 97.6%, 8 to 128 100%, 256 92.9%; per pass 90.5%, 90.5%, 81.0%, 84.1%, 87.3%, 82.5%; the RTL's records equal the model's on all 14 RTL runs (4,127 records). Release 1.0, four passes: 84.9% of 252 |
+| pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | six passes, on `084ba94`: 86.0% (325 of 378: 42 of each width, 63 per pass); 300 pulses (79.4%) scored on the RTL's records of 22 runs (2, 2, 4, 8, 3 and 3 runs by pass, 63, 63, 63, 63, 24 and 24 pulses), 78 on the reference model's records of the other 10; width 1 4.8%, 2 78.6%, 4 97.6%, 8 to 128 100%, 256 92.9%; per pass 90.5%, 90.5%, 81.0%, 84.1%, 87.3%, 82.5%; the RTL's records equal the model's on all 22 RTL runs (5,258 records). The same figures on `4248d31` with 14 RTL runs. Release 1.0, four passes: 84.9% of 252 |
 | reported S/N over NumPy's S/N (median per width) | `make accuracy` | within 20% | 0.817 (width 1), 0.865 (2), 0.924 (4), 0.988 (8), 1.005 (16), 1.032 (32), 1.042 (64), 1.069 (128), 1.115 (256); found pulses between 0.803 and 1.257, three of width 256 above 1.2 |
 | width-1 S/N kept by the tree over the 1,024 pass-0 trials | `make accuracy-narrow` | none | mean 0.693 of brute force (0.618 to 1.000, under 0.8 at 97.3% of trials); mean 0.796 of exact per-row delays |
-| baseline within 0.1 sigma of SciPy's median filter over the equivalent window, after the 4,000-sample warm-up | `make accuracy` | 99% of samples | level-2 series of the runs (the RTL's for its 14 runs, the model's for the rest) pooled by pass: 99.01% (pass 0), 99.16% (1), 98.21% (2), 99.32% (3), 98.75% (4), 98.84% (5); 41 of 128 (run, beam, pass) groups under 99% (lowest 92.06%); the specified algorithm in NumPy on white noise 99.64% to 99.77%, 97.59% on a 3-sigma sine drift |
+| baseline within 0.1 sigma of SciPy's median filter over the equivalent window, after the 4,000-sample warm-up | `make accuracy` | 99% of samples | level-2 series of the runs on `084ba94` (the RTL's for its 22 runs, the model's for the rest) pooled by pass: 99.01% (pass 0), 99.16% (1), 98.21% (2), 99.32% (3), 98.75% (4), 98.84% (5); 41 of 128 (run, beam, pass) groups under 99% (lowest 92.06%); the specified algorithm in NumPy on white noise 99.64% to 99.77%, 97.59% on a 3-sigma sine drift |
 | robust sigma over the standard deviation | `make accuracy` | none | 0.991 to 0.994 |
 | level-1 tree cycles per spectrum tree | `make test` (`tree1_random`) | 160 pass 0, about 96 decimated | 160 pass 0, 128 for each of passes 1 to 5 back to back (97.8 beside a pass-0 tree, 97.5 before the input slice) |
 | decimation cycles per spectrum, 16 beams, no gaps | `make test` (`scrunch_rate`) | none | 130.1 pass 0 alone, 240.9 with passes 0 to 3, 251.4 with all six |
@@ -148,7 +148,7 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 Each line is a missed target, a failing test kept in the suite, a departure from the
 specification or the requirements, or a feature not yet built.
 
-- Pulse recovery is 86.0% against 95% (`make accuracy`, six passes, 378 pulses, 236 of them
+- Pulse recovery is 86.0% against 95% (`make accuracy`, six passes, 378 pulses, 300 of them
   scored on the RTL). 40 of the 42 width-1 pulses, 9 width-2 pulses and 1 of width 4 are
   missed, 47 of the 53 misses with no candidate at all. The tree keeps 0.693 of a width-1
   pulse's brute-force S/N on average, which reaches 8.0 at only 2.7% of pass-0 trials (`make
@@ -163,13 +163,13 @@ specification or the requirements, or a feature not yet built.
   trial the specified S/N is 10.49 to 11.61. The design follows the specification here, and
   the excess comes from the scatter of the specified baseline, which the 0.1-sigma baseline
   target allows.
-- 14 of the 32 runs of `make accuracy` ran on the RTL: every run of passes 0 to 2, five of
-  the eight runs of pass 3, and one of pass 5 (55 minutes), none of pass 4. Their records equal
-  the model's. The other 18 were scored on the reference model, which the tests hold bit-exact
-  to the RTL. The runs were started as the simulation targets of `make accuracy`, two at a
-  time, and scored with `make accuracy-score`, because `make accuracy` queues every RTL run
-  ahead of the model runs. The noise of each run has been seeded differently since release
-  1.0, so the two releases' pulses are not comparable one by one.
+- 22 of the 32 runs of `make accuracy` ran on the RTL of `084ba94`: every run of passes 0 to 3
+  and three of the eight runs of passes 4 and 5. Their records equal the model's. The other 10
+  were scored on the reference model, which the tests hold bit-exact to the RTL. The runs were
+  started as the simulation targets of `make accuracy`, up to five at a time, and scored with
+  `make accuracy-score`, because `make accuracy` queues every RTL run ahead of the model runs.
+  The noise of each run has been seeded differently since release 1.0, so the two releases'
+  pulses are not comparable one by one.
 - The baseline misses 99% for passes 2, 4 and 5 pooled (98.21%, 98.75%, 98.84%), for 41 of 128
   (run, beam, pass) groups, and on a 3-sigma sine drift (97.59%), all in `make accuracy`. The
   NumPy version of the specified algorithm gives the same figures on the same series, and on
