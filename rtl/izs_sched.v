@@ -153,26 +153,15 @@ module izs_sched #(
 
   // EVENT DECODE
   wire [SP_W-1:0] wb_sp = `IZS_STREAM(wb_beam[BW-1:0], wb_pass);
+  wire [PASS_W-1:0] wb_pass_slice = wb_pass < PASSES ? wb_pass : {PASS_W{1'b0}};
   wire [PASSES*POS_W-1:0] prev_start_word = prev_start_pos_reg[wb_beam[BW-1:0]];
-  reg [POS_W-1:0] prev_start_sel;
-  reg [PASSES*POS_W-1:0] prev_start_next;
-  integer p;
-
-  // A pass number past the last pass, which the writer never sends, takes the slice of pass 0,
-  // so that no select leaves the word.
-  always @* begin
-    prev_start_sel = prev_start_word[POS_W-1:0];
-    prev_start_next = prev_start_word;
-    if (wb_pass >= PASSES) begin
-      prev_start_next[POS_W-1:0] = wb_start_pos;
-    end
-    for (p = 0; p < PASSES; p = p + 1) begin
-      if (wb_pass == p[PASS_W-1:0]) begin
-        prev_start_sel = prev_start_word[p*POS_W+:POS_W];
-        prev_start_next[p*POS_W+:POS_W] = wb_start_pos;
-      end
-    end
-  end
+  wire [PASSES*POS_W-1:0] prev_start_shift = prev_start_word >> (wb_pass_slice * POS_W);
+  wire unused_prev_start_shift = ^{1'b0, prev_start_shift[PASSES*POS_W-1:POS_W]};
+  wire [PASSES*POS_W-1:0] prev_start_mask =
+      {{(PASSES-1)*POS_W{1'b0}}, {POS_W{1'b1}}} << (wb_pass_slice * POS_W);
+  wire [PASSES*POS_W-1:0] prev_start_put =
+      {{(PASSES-1)*POS_W{1'b0}}, wb_start_pos} << (wb_pass_slice * POS_W);
+  wire [PASSES*POS_W-1:0] prev_start_next = (prev_start_word & ~prev_start_mask) | prev_start_put;
   wire [1:0] wb_slot = wb_blk[1:0];
   wire [BLK_W-1:0] old_cur_blk = wb_blk - 32'd4;  // job reading this slot as its own block
   wire [BLK_W-1:0] old_prev_blk = wb_blk - 32'd3;  // job reading this slot as its overlap
@@ -187,7 +176,7 @@ module izs_sched #(
   wire start_before = !start_here && prev_is_last && prev_start_reg[wb_sp];
   wire no_prev = !start_here && !prev_is_last;
   wire [TPOS_W-1:0] rel_vstart = start_here ? {2'b01, wb_start_pos} :
-                                 start_before ? {2'b00, prev_start_sel} :
+                                 start_before ? {2'b00, prev_start_shift[POS_W-1:0]} :
                                  no_prev ? 12'd1024 : 12'd0;
   wire rel_cfg_start = start_here ? wb_start_cfg : start_before && prev_start_cfg_reg[wb_sp];
   wire [TPOS_W-1:0] rel_vend = {2'b01, wb_end_pos};
