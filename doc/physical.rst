@@ -209,12 +209,17 @@ Results
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth`` on the present RTL (commit ``084ba94``) gave 1,170,708 cells, 263,166
-registers, 1,742 macros and 4,091,383 um^2, with setup met by 79 ps on the layout estimate and
-no RAM over 4,096 bits built from flops, in 158 s on 8 threads at a peak of 10.1 GB. The run
-before it, on ``35ebced``, found the scheduler's array of last data starts (512 x 10 bits, eight
-rows a beam) built from flops and failed. That array now holds one word a beam with a slice per
-pass (64 x 60 bits).
+``make synth`` on the present RTL (commit ``5d923fa``) gave 1,166,468 cells, 263,166
+registers, 1,742 macros and 4,091,073 um^2, with setup met by 17 ps on the layout estimate and
+no RAM over 4,096 bits built from flops, in 189 s on 8 threads at a peak of 10.1 GB. Its worst
+path is the base accumulator of a detrend lane. A run on ``35ebced`` found the scheduler's array
+of last data starts (512 x 10 bits, eight rows a beam) built from flops and failed. That array
+now holds one word a beam with a slice per pass (64 x 60 bits). With the slice taken by a
+part-select (``084ba94``) the run gave 1,170,708 cells and +79 ps, and with a loop over the
+passes (``ea46216``) 1,167,010 cells and -4 ps, its worst path the scale accumulator of a
+detrend lane. The proofs of the scheduler saw undefined bits in the part-select, so the slice is
+now taken by shifts of the word. The three runs differ only in that select, and the detrend
+paths moved by 83 ps between them.
 
 ``make synth`` on the six-pass RTL (commit ``f261cb8``) gave 1,111,070 cells, 254,687
 registers, 1,742 macros and 4,083,938 um^2, with setup met by 35 ps on the layout estimate and
@@ -580,9 +585,10 @@ izs_wdma    8     f52cc94    86,176   166,802.1    109.4    59.3    504.8    14.
 izs_sched   8     f52cc94    40,330     8,128.6    113.4    59.6    493.8    11.9 0     0 (94.1 ps)       proved      pass      139
 =========== ===== ======== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== =======
 
-The last calls ran on commit ``084ba94``, the RTL of this tree, in which the scheduler keeps its
-last data starts in a word per beam (the full-size synthesis had found its array of eight rows a
-beam built from flops). They are one call of ``make pnr PD_BLOCKS=BLOCK`` per unit, one after
+The last calls ran on commit ``084ba94``, in which the scheduler keeps its last data starts in a
+word per beam (the full-size synthesis had found its array of eight rows a beam built from
+flops), and ``izs_sched`` once more on ``5d923fa``, the RTL of this tree, which selects the
+slice of that word by shifts. They are one call of ``make pnr PD_BLOCKS=BLOCK`` per unit, one after
 the other at ``PD_THREADS`` 8, with the limit on RAM macro inputs, beside the STOP and beam runs
 of ``make perf-stop`` and ``make perf-beams``, the RTL runs of ``make accuracy`` and the build of
 the netlist test, at a load of 6 to 14 on 8 cores. Time is the wall time of the call, and memory
@@ -599,11 +605,17 @@ izs_scrunch 64    084ba94    67,864   216,176.4    215.8    57.8    838.1    14.
 izs_tree2   64    084ba94   178,956   200,346.8    199.3    38.5    848.0    10.5 0     0 (102.6 ps)      proved      pass      549 5.2 GB
 izs_tree1   8     084ba94   250,680   349,432.0     25.5    49.2    749.6    10.9 0     0 (111.9 ps)      proved      pass      794 5.9 GB
 izs_ingest  8     084ba94    44,530     9,510.5    203.4    35.0    746.0    10.0 0     0 (97.0 ps)       proved      pass      121 0.9 GB
+izs_sched   8     5d923fa    39,690     8,051.4    137.4    33.1    578.2    10.2 0     0 (91.3 ps)       proved      pass      135 0.9 GB
 =========== ===== ======== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== ======= ======
 
 - Every unit above meets every check in its first call on this RTL. ``izs_cand``, ``izs_tree1``
   and ``izs_ingest`` are proved in two links, the others by the direct job.
-- ``izs_sched`` keeps 153.1 ps at WC, against 113.4 ps on ``f52cc94``.
+- ``izs_sched`` keeps 153.1 ps at WC on ``084ba94`` and 137.4 ps on ``5d923fa``, against 113.4
+  ps on ``f52cc94``. The two differ only in how the slice of the last-start word is selected.
+  The routed netlist of ``5d923fa`` was also run through the direct equivalence job against the
+  RTL of ``084ba94`` (``make pd-eq-sched`` in a tree of ``084ba94``, with the stages of the
+  ``5d923fa`` synthesis as hints), which proved them equal in 20 s. The other units have the
+  same RTL in both commits.
 - ``izs_scrunch`` and ``izs_tree2`` meet every check with the limit, which they had not been laid
   out with before. ``izs_tree2``, whose six-pass call had ended two pins 5.3 ps over the slew
   limit, has no pin over it.

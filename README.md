@@ -108,7 +108,12 @@ test input files.
 Each figure names the make target that measured it. The targets of the requirements are
 quoted as they stand, and a missed one is also in the known issues. The rows of `make perf`,
 `make perf-stop`, `make perf-stop-passes`, `make perf-beams` and `make accuracy` name the commit
-whose RTL each run simulated. `make perf-fence` ran on commit
+whose RTL each run simulated. This tree's RTL is that of commit `5d923fa`. Commit `084ba94`
+differs from it only in how `izs_sched` selects the slice of its last-start word (a part-select
+there, shifts here, so that the proofs see no undefined bits), and the routed `izs_sched` of
+`5d923fa` is proved equal to the RTL of `084ba94` by the direct equivalence job at 8 beams. The
+perf, STOP, beam and accuracy runs, the layout of the other units and the netlist test ran on
+`084ba94`. `make perf-fence` ran on commit
 `61143dd`, the four-pass RTL of release 1.0 but for the writer's live-row count (design review
 R29), and was not run again. The coverage, proof, mutant and CI figures come from the run of
 `.ci/run` named in their rows, and the layout figures from the commits named in
@@ -116,12 +121,12 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 
 | figure | target | requirement | measured |
 |---|---|---|---|
-| dropped spectra and shed passes over two native blocks at 64 beams, all six passes, 400-cycle memory latency on reads and writes, random backpressure | `make perf` | no dropped spectrum, no shed pass | on `084ba94`, this tree's RTL: 0 dropped, 0 shed over all 4,097 frames, 252 of 252 measured jobs with their own summary (native blocks 1 and 2; every measured job of passes 2 to 5 is block 0 of its stream, so later pass-5 blocks are not reached), 2,990 s and 4.9 GB beside other runs; the same on `f52cc94` (4,239 s) |
+| dropped spectra and shed passes over two native blocks at 64 beams, all six passes, 400-cycle memory latency on reads and writes, random backpressure | `make perf` | no dropped spectrum, no shed pass | on `084ba94`: 0 dropped, 0 shed over all 4,097 frames, 252 of 252 measured jobs with their own summary (native blocks 1 and 2; every measured job of passes 2 to 5 is block 0 of its stream, so later pass-5 blocks are not reached), 2,990 s and 4.9 GB beside other runs; the same on `f52cc94` (4,239 s) |
 | utilization at that load | `make perf` | reported | on `084ba94`: tree1 51.5%, tree2 48.5%, back end 38.7%, AXI write 0.217 and read 0.236 beats per cycle (0.333 while the measured jobs run), 32 reads outstanding at most, the same as on `f52cc94` and before the closure fixes (`4248d31`); release 1.0 with four passes (and writes answered after 40 to 80 cycles): tree1 49.6%, tree2 46.9%, back end 37.4%, write 0.211, read 0.236 and 0.332 |
 | candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | on `084ba94` and on `f52cc94` alike: at most 0.581 block periods over the 252 measured jobs (0.484, 0.534, 0.556, 0.577, 0.581 and 0.571 by pass), 0.584 over all 378 jobs of the run; 0.664 and 0.669 before the job hand-over (`4248d31`) |
-| STOP 32 frames after native boundary 2,048 at 64 beams with six passes, output ready (design review R30) | `make perf-stop` | STOPPING and every record within 1.5 block periods | on `084ba94`, this tree's RTL: STOPPING 1.327 block periods (42,759,997 cycles), records at most 1.334 (beam 62 pass 3 block 0), 634 of 634 jobs with their own summary, 0 dropped, 0 shed. The model counts 7,548.1 tile periods left at STOP (382 jobs closed by STOP, 4,652.1 periods for 7,136 tiles); the design took 5,665 cycles per tile period left (5,656 for a whole tile at full rate), with tree2 busy 90.6% of the drain (2,346 s, 4.7 GB). On `b2b26f5` (the level-2 job hand-over and fill ahead, without the writer's close path and the input slices): STOPPING 1.327 (42,752,824 cycles), records at most 1.334, 5,664 cycles per tile period left. Before the hand-over (`4248d31`): STOPPING 1.496, records at most 1.501, 6,370 cycles per tile period left |
-| the same with `PASS_EN` bits 1 to 5 cleared at boundary 2,048 | `make perf-stop-passes` | STOPPING and every record within 1.5 block periods, no dropped spectrum | on `6c02ab3` (the writer's close path, without the level-2 hand-over): 0 dropped, 0 shed, STOPPING 1.397 block periods, records at most 1.398, 574 of 574 jobs with their own summary, the model counts 7,064.0 tile periods left. On `41f3468` (the level-2 hand-over without the close path): STOPPING 1.233, records at most 1.234, 5,636 cycles per tile period left, and 256 spectra dropped as before the close path. On `084ba94`, this tree's RTL with both fixes: 0 dropped, 0 shed, STOPPING 1.234 block periods (39,752,256 cycles), records at most 1.235 (beam 63 pass 0 block 2), 574 of 574 jobs with their own summary, the model counts 7,048.0 tile periods left (288 jobs closed at the boundary, 3,576.0 periods for 4,608 tiles), 5,640 cycles per tile period left (2,536 s, 4.2 GB); the same figures on `35ebced` |
-| `BEAMS` 64 to 32 at native boundary 1,024, 32 to 64 at 2,048 and a remap change at 3,072, six passes, reads and writes answered after 400 to 800 cycles, random backpressure | `make perf-beams` | no dropped spectrum, no shed pass, every closed block's summary within 1.5 block periods, the added beams' first blocks searched | on `084ba94`, this tree's RTL: 0 dropped, 0 shed, 0 missing over 4,647 frames; 533 of 533 measured jobs with their own summary, latency at most 0.831 block periods (beam 31 pass 3 block 0); the 192 last blocks of the removed beams (160 closed early) all summarized, at most 0.694; the first pass-0 and pass-1 blocks of the 32 added beams (64 jobs) summarized within 0.539, with 8 of 8 pulses injected there found (the first blocks of passes 2 to 5 end after frame 5,122, past the run); 104 jobs with CFG_EDGE from the remap change, live rows 730 before it and 503 after; every summary's PARTIAL and CFG_EDGE flags checked against the schedule (3,435 s, 2.8 GB). On `6c02ab3` (the writer's close path): the same counts over 4,716 frames, latency at most 0.939, removed beams' last blocks at most 0.782, added beams' first blocks within 0.600 (3,487 s, 2.8 GB) |
+| STOP 32 frames after native boundary 2,048 at 64 beams with six passes, output ready (design review R30) | `make perf-stop` | STOPPING and every record within 1.5 block periods | on `084ba94`: STOPPING 1.327 block periods (42,759,997 cycles), records at most 1.334 (beam 62 pass 3 block 0), 634 of 634 jobs with their own summary, 0 dropped, 0 shed. The model counts 7,548.1 tile periods left at STOP (382 jobs closed by STOP, 4,652.1 periods for 7,136 tiles); the design took 5,665 cycles per tile period left (5,656 for a whole tile at full rate), with tree2 busy 90.6% of the drain (2,346 s, 4.7 GB). On `b2b26f5` (the level-2 job hand-over and fill ahead, without the writer's close path and the input slices): STOPPING 1.327 (42,752,824 cycles), records at most 1.334, 5,664 cycles per tile period left. Before the hand-over (`4248d31`): STOPPING 1.496, records at most 1.501, 6,370 cycles per tile period left |
+| the same with `PASS_EN` bits 1 to 5 cleared at boundary 2,048 | `make perf-stop-passes` | STOPPING and every record within 1.5 block periods, no dropped spectrum | on `6c02ab3` (the writer's close path, without the level-2 hand-over): 0 dropped, 0 shed, STOPPING 1.397 block periods, records at most 1.398, 574 of 574 jobs with their own summary, the model counts 7,064.0 tile periods left. On `41f3468` (the level-2 hand-over without the close path): STOPPING 1.233, records at most 1.234, 5,636 cycles per tile period left, and 256 spectra dropped as before the close path. On `084ba94`, with both fixes: 0 dropped, 0 shed, STOPPING 1.234 block periods (39,752,256 cycles), records at most 1.235 (beam 63 pass 0 block 2), 574 of 574 jobs with their own summary, the model counts 7,048.0 tile periods left (288 jobs closed at the boundary, 3,576.0 periods for 4,608 tiles), 5,640 cycles per tile period left (2,536 s, 4.2 GB); the same figures on `35ebced` |
+| `BEAMS` 64 to 32 at native boundary 1,024, 32 to 64 at 2,048 and a remap change at 3,072, six passes, reads and writes answered after 400 to 800 cycles, random backpressure | `make perf-beams` | no dropped spectrum, no shed pass, every closed block's summary within 1.5 block periods, the added beams' first blocks searched | on `084ba94`: 0 dropped, 0 shed, 0 missing over 4,647 frames; 533 of 533 measured jobs with their own summary, latency at most 0.831 block periods (beam 31 pass 3 block 0); the 192 last blocks of the removed beams (160 closed early) all summarized, at most 0.694; the first pass-0 and pass-1 blocks of the 32 added beams (64 jobs) summarized within 0.539, with 8 of 8 pulses injected there found (the first blocks of passes 2 to 5 end after frame 5,122, past the run); 104 jobs with CFG_EDGE from the remap change, live rows 730 before it and 503 after; every summary's PARTIAL and CFG_EDGE flags checked against the schedule (3,435 s, 2.8 GB). On `6c02ab3` (the writer's close path): the same counts over 4,716 frames, latency at most 0.939, removed beams' last blocks at most 0.782, added beams' first blocks within 0.600 (3,487 s, 2.8 GB) |
 | candidate latency and carry fence gap with one beam in pass 0, frames every 320 cycles and the output held for two blocks, so that jobs follow each other directly, writes answered after 400 to 800 cycles | `make perf-fence` | within 1.5 block periods | 6 jobs, none dropped or shed, latency at most 0.020 block periods (655,667 cycles); in the 4 jobs that followed the previous one directly the first carry read came 774 to 850 cycles after the first tile read (1 cycle in the others), the last carry write of the previous job having taken 638 to 808 cycles to its response |
 | pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | six passes, on `084ba94`: 86.0% (325 of 378: 42 of each width, 63 per pass); 300 pulses (79.4%) scored on the RTL's records of 22 runs (2, 2, 4, 8, 3 and 3 runs by pass, 63, 63, 63, 63, 24 and 24 pulses), 78 on the reference model's records of the other 10; width 1 4.8%, 2 78.6%, 4 97.6%, 8 to 128 100%, 256 92.9%; per pass 90.5%, 90.5%, 81.0%, 84.1%, 87.3%, 82.5%; the RTL's records equal the model's on all 22 RTL runs (5,258 records). The same figures on `4248d31` with 14 RTL runs. Release 1.0, four passes: 84.9% of 252 |
 | reported S/N over NumPy's S/N (median per width) | `make accuracy` | within 20% | 0.817 (width 1), 0.865 (2), 0.924 (4), 0.988 (8), 1.005 (16), 1.032 (32), 1.042 (64), 1.069 (128), 1.115 (256); found pulses between 0.803 and 1.257, three of width 256 above 1.2 |
@@ -140,8 +145,8 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 | mutants | `make mutants` | 30, at most 2 waived | 32 rows (30 drawn for release 1.0 and M31 to M34 drawn later from the per-pass logic of the scheduler and the decimation, less M27 and M31, whose lines are gone): 30 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 112 s inside `.ci/run` on `35ebced` |
 | line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | six passes: 99.7% of lines and 99.0% of branches (97.8% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 89 of 89 cover points, 151 of 151 runs passed and merged, in the test step of `.ci/run` on `35ebced`; release 1.0 (`55bf92c`): 99.8% and 99.1%, 83 of 83 |
 | CI run time | `.ci/run` | at most 60 minutes on a quiet machine | six passes: 2,633 s (43.9 minutes) on a clean clone of `35ebced` with an empty HOME on an 8-core machine, with no simulation, synthesis or layout beside it: lint 11 s, elab 2 s, failure count 16 s, test 2,589 s (151 coverage runs and 2 simulator runs, 153 passed), coverage report 3 s, mutants 112 s and formal 246 s beside the test step. Before the tests ran once each: 3,151 s on `20ef7fc`, the same way. Release 1.0: 2,162 s on `0319cab`, the same way |
-| full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | six passes, on `084ba94` (this tree's RTL): 1,170,708 cells, 263,166 registers, 1,742 macros, 4.09 mm^2, setup met with 79 ps to spare on the layout estimate, no RAM over 4,096 bits in flops (158 s on 8 threads, 10.1 GB); the run before on `35ebced` found the scheduler's last-start array (512 x 10 bits) built from flops and failed; release 1.0 (commit `968264f`): 997,567 cells, 240,932 registers, 1,364 macros, 2.90 mm^2, +41 ps |
-| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | this tree's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit with RAM macro inputs held to the edge of their tables, and every unit meets every check with equivalence proved and the netlist reset check passed: `izs_rdma`, `izs_sched`, `izs_ingest`, `izs_scrunch`, `izs_tree1`, `izs_tree2`, `izs_detrend` and `izs_cand` on `084ba94`, each in its first call (least WC setup slack +25.5 ps, `izs_tree1`), `izs_wdma` on `f52cc94` and `izs_regs` and `izs_boxcar` on `ee7ae2c`, whose RTL has not changed since, and the primitives `izs_skid` and `izs_fifo` as in release 1.0; the shorter netlist test passed on the eleven unit netlists of `084ba94` (`make pd-top-test-vl-short`). Six-pass RTL before the fixes (`4248d31`): `izs_tree1` missed WC setup by 168.3 ps, `izs_tree2` slew by 5.3 ps, `izs_scrunch` BC hold by 0.3 ps, and equivalence gave no answer on `izs_wdma` and `izs_sched`; the shorter netlist test passed on its eleven unit netlists. Release 1.0's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block, and every block meets every check in its last call: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch`, `izs_tree1` (8), `izs_tree2`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8); `izs_tree1` and `izs_tree2` with the long-wire slew steps of `syn/config.mk` (worst slew slack at WC 10.0 ps and 14.7 ps), `izs_wdma` with the dont-use list set before the floorplan's timing repair and a hold margin of 15 ps; the shorter top-level test passed on the netlists of all eleven units (see the known issues). Layout sign-off of release 1.0 is this one call per block. The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call is not a release criterion |
+| full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | six passes, on `5d923fa` (this tree's RTL): 1,166,468 cells, 263,166 registers, 1,742 macros, 4.09 mm^2, setup met with 17 ps to spare on the layout estimate, no RAM over 4,096 bits in flops (189 s on 8 threads, 10.1 GB); worst path the base accumulator of a detrend lane (`inc_reg` to `acc_reg`); on `084ba94` +79 ps, and on `ea46216` -4 ps (a miss) with the scale accumulator of a detrend lane as its worst path, both differing from this tree only in the coding of the scheduler's last-start select; on `35ebced` the scheduler's last-start array (512 x 10 bits) was built from flops and the run failed; release 1.0 (commit `968264f`): 997,567 cells, 240,932 registers, 1,364 macros, 2.90 mm^2, +41 ps |
+| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | this tree's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit with RAM macro inputs held to the edge of their tables, and every unit meets every check with equivalence proved and the netlist reset check passed: `izs_rdma`, `izs_sched`, `izs_ingest`, `izs_scrunch`, `izs_tree1`, `izs_tree2`, `izs_detrend` and `izs_cand` on `084ba94`, whose RTL of these units is this tree's, and `izs_sched` again on `5d923fa`, each in its first call (least WC setup slack +25.5 ps, `izs_tree1`), `izs_wdma` on `f52cc94` and `izs_regs` and `izs_boxcar` on `ee7ae2c`, whose RTL has not changed since, and the primitives `izs_skid` and `izs_fifo` as in release 1.0; the shorter netlist test passed on the eleven unit netlists of `084ba94` (`make pd-top-test-vl-short`), which differ from this tree's in the `izs_sched` netlist only. Six-pass RTL before the fixes (`4248d31`): `izs_tree1` missed WC setup by 168.3 ps, `izs_tree2` slew by 5.3 ps, `izs_scrunch` BC hold by 0.3 ps, and equivalence gave no answer on `izs_wdma` and `izs_sched`; the shorter netlist test passed on its eleven unit netlists. Release 1.0's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block, and every block meets every check in its last call: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch`, `izs_tree1` (8), `izs_tree2`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8); `izs_tree1` and `izs_tree2` with the long-wire slew steps of `syn/config.mk` (worst slew slack at WC 10.0 ps and 14.7 ps), `izs_wdma` with the dont-use list set before the floorplan's timing repair and a hold margin of 15 ps; the shorter top-level test passed on the netlists of all eleven units (see the known issues). Layout sign-off of release 1.0 is this one call per block. The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call is not a release criterion |
 
 ## Known issues
 
@@ -180,8 +185,8 @@ specification or the requirements, or a feature not yet built.
   99.39% to 100% on the same noise without them.
 - A wide pulse at S/N 10 gives survivors over hundreds of trials, which fill the 32-record cap
   of its job (STORM) and can hide another pulse in the same job (`make accuracy`).
-- `make perf-stop`, `make perf-stop-passes` and `make perf-beams` ran on this tree's RTL
-  (`084ba94`) and met their targets. Each STOP run grows to 4 to 6 GB in the simulator during its
+- `make perf-stop`, `make perf-stop-passes` and `make perf-beams` ran on `084ba94` (see the
+  results) and met their targets. Each STOP run grows to 4 to 6 GB in the simulator during its
   drain. The steady state of pass 5 needs about 33 native blocks of input, which `make perf`
   (native blocks 1 and 2) does not reach. tree1 was busy 51.5% at full load against 58% in the
   architecture notes, about 96 cycles per decimated tree on average where `tree1_random` takes
@@ -196,6 +201,12 @@ specification or the requirements, or a feature not yet built.
   the added beams either, because they end after frame 5,122.
 - `make perf` answers writes after 400 to 800 cycles, as `make perf-fence` does. The release
   1.0 figures of `make perf` were measured with writes answered after 40 to 80 cycles.
+- Full-size synthesis meets the clock with 17 ps to spare on the layout estimate (`make synth`
+  on `5d923fa`). Its worst paths are the running sums of the detrend lanes (`inc_reg` to
+  `acc_reg` of the base and scale accumulators), built as ripples of full adders. The estimate
+  moved between -4 and +79 ps over three codings of one select in `izs_sched`, with no change
+  in `izs_detrend`, so a change elsewhere can take the full-size run below zero. `izs_detrend`
+  alone keeps 84.2 ps after layout (`make pnr PD_BLOCKS=detrend` on `084ba94`).
 - The layout of `izs_tree1` met every check on this tree's RTL with 25.5 ps of WC setup slack
   (`doc/physical.rst`, Layout after the closure fixes). Its earlier calls on the same RTL
   without the macro input limit missed WC setup by 94.3 ps and BC hold by 28.6 ps, then slew by
@@ -217,7 +228,7 @@ specification or the requirements, or a feature not yet built.
   pd-top-test-vl-short` runs `top_pass0` stopped after 300 frames under Verilator, on the
   eleven units synthesized one by one at 8 beams under the RTL of `izs_top`, which holds no
   logic of its own. The stop closes block 0 as a job that runs through every unit to
-  candidates checked against the model. On the netlists of this tree's RTL (`084ba94`, 876,435
+  candidates checked against the model. On the netlists of `084ba94` (876,435
   cells) it passed in 2,304 s of simulation (319,647 cycles, 7.2 ms a cycle, 307,200 level-1
   words, 45,150 level-2 samples and 32 candidates matched), 5,089 s with the builds at a peak of
   5.0 GB, beside other jobs. On the six-pass netlists of commit `e2206fb` (861,624 cells) it
@@ -352,8 +363,8 @@ specification or the requirements, or a feature not yet built.
   a walk of 224 closes, within the specification's 2,048 x N). A sample beat of a stream whose
   close still waits is held on the input, which happens only when a beam or pass returns within
   a few frames of its close.
-- `izs_sched` keeps 153.1 ps of WC setup slack on this tree's RTL (52.4 and 113.4 ps in earlier
-  calls), against 243.9 ps before its stream arrays grew by a third. In the 52.4 ps call the
+- `izs_sched` keeps 137.4 ps of WC setup slack on this tree's RTL (52.4, 113.4 and 153.1 ps in
+  earlier calls), against 243.9 ps before its stream arrays grew by a third. In the 52.4 ps call the
   worst path ran from the writer's event input `wb_blk` through the hard-shed lookup of the job
   slots to `tc_valid_reg`. The `prove` task of the scheduler's proof file, which `make formal` does not
   run, gave no answer within its 400 s limit on the present RTL and was not run before.
