@@ -141,8 +141,8 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 | fill of a closed block's tile at 400-cycle latency | `make test` (`rdma_vend`) | up to vend rounded to 8 positions | 2,064 beats in 2,471 cycles at vend 1,024 and 1,031, 3,088 in 3,495 at 1,536, 4,096 in 4,503 at 2,047 |
 | back-end cycles per round of 1,024 samples | `make test` (`back_rate`) | none | 1,181.6, with 7 descriptors taken while a job ran and 160.6 idle cycles of a series at a job change |
 | level 1 held by block closes, 64 beams, every stream closed in two walks of 544 closes behind full traffic, writes answered after 400 to 800 cycles | `make test` (`wdma_close`, `wdma_close_paced`) | 0 cycles per close, and DONE within 2,048 x N cycles of a walk of N closes (specification, Block closes) | 0 cycles held; the last walk (224 closes) done 76,457 and 69,922 cycles after its last close against 458,752; before the close path 131,594 cycles held over the walks, 1,722 at most for one close |
-| proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 246 s inside `.ci/run` on `35ebced` (this tree's RTL but for the scheduler's last-start array); 230 s on `20ef7fc` before the closure fixes |
-| mutants | `make mutants` | 30, at most 2 waived | 32 rows (30 drawn for release 1.0 and M31 to M34 drawn later from the per-pass logic of the scheduler and the decimation, less M27 and M31, whose lines are gone): 30 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 112 s inside `.ci/run` on `35ebced` |
+| proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 260 s inside `.ci/run` on `5d923fa` (this tree's RTL), beside a netlist test; 246 s on `35ebced`, quiet; 230 s on `20ef7fc` before the closure fixes. On `084ba94` the scheduler's proof stopped on undefined bits of a part-select |
+| mutants | `make mutants` | 30, at most 2 waived | 32 rows (30 drawn for release 1.0 and M31 to M34 drawn later from the per-pass logic of the scheduler and the decimation, less M27 and M31, whose lines are gone): 30 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 128 s inside `.ci/run` on `5d923fa`; 112 s on `35ebced` |
 | line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | six passes: 99.7% of lines and 99.0% of branches (97.8% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 89 of 89 cover points, 151 of 151 runs passed and merged, in the test step of `.ci/run` on `35ebced`; release 1.0 (`55bf92c`): 99.8% and 99.1%, 83 of 83 |
 | CI run time | `.ci/run` | at most 60 minutes on a quiet machine | six passes: 2,633 s (43.9 minutes) on a clean clone of `35ebced` with an empty HOME on an 8-core machine, with no simulation, synthesis or layout beside it: lint 11 s, elab 2 s, failure count 16 s, test 2,589 s (151 coverage runs and 2 simulator runs, 153 passed), coverage report 3 s, mutants 112 s and formal 246 s beside the test step. Before the tests ran once each: 3,151 s on `20ef7fc`, the same way. Release 1.0: 2,162 s on `0319cab`, the same way |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | six passes, on `5d923fa` (this tree's RTL): 1,166,468 cells, 263,166 registers, 1,742 macros, 4.09 mm^2, setup met with 17 ps to spare on the layout estimate, no RAM over 4,096 bits in flops (189 s on 8 threads, 10.1 GB); worst path the base accumulator of a detrend lane (`inc_reg` to `acc_reg`); on `084ba94` +79 ps, and on `ea46216` -4 ps (a miss) with the scale accumulator of a detrend lane as its worst path, both differing from this tree only in the coding of the scheduler's last-start select; on `35ebced` the scheduler's last-start array (512 x 10 bits) was built from flops and the run failed; release 1.0 (commit `968264f`): 997,567 cells, 240,932 registers, 1,364 macros, 2.90 mm^2, +41 ps |
