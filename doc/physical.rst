@@ -165,7 +165,11 @@ and ranked ``-O1``, ``-O2`` and ``-Os`` in another order. Only the step from ``-
 ``-O0`` the compile takes as long as at ``-O0`` (``izs_scrunch``) or 1.5 times as long
 (``izs_tree2``).
 
-On the RTL of this tree (commit ``084ba94``) the eleven units at 8 beams synthesize to 876,435
+On the RTL of this tree (commit ``5d923fa``) the eleven units at 8 beams synthesize to 876,938
+cells, and ``make pd-top-test-vl-short`` passed with the same counts in 1,930 s of simulation,
+after a rebuild of the scheduler's library alone, beside a CI run.
+
+On commit ``084ba94`` the eleven units at 8 beams synthesize to 876,435
 cells, and ``make pd-top-test-vl-short`` passed in 5,089 s at a peak of 5.0 GB, of which the
 libraries took 2,745 s and the run 2,304 s (7.2 ms a cycle), beside layout, perf and accuracy
 runs at a load of 6 to 14. It ran 319,647 cycles and checked 307,200 level-1 words, 45,150

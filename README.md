@@ -146,7 +146,7 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 | line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | six passes: 99.7% of lines and 99.0% of branches (97.8% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 89 of 89 cover points, 151 of 151 runs passed and merged, in the test step of `.ci/run` on `35ebced`; release 1.0 (`55bf92c`): 99.8% and 99.1%, 83 of 83 |
 | CI run time | `.ci/run` | at most 60 minutes on a quiet machine | six passes: 2,633 s (43.9 minutes) on a clean clone of `35ebced` with an empty HOME on an 8-core machine, with no simulation, synthesis or layout beside it: lint 11 s, elab 2 s, failure count 16 s, test 2,589 s (151 coverage runs and 2 simulator runs, 153 passed), coverage report 3 s, mutants 112 s and formal 246 s beside the test step. Before the tests ran once each: 3,151 s on `20ef7fc`, the same way. Release 1.0: 2,162 s on `0319cab`, the same way |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | six passes, on `5d923fa` (this tree's RTL): 1,166,468 cells, 263,166 registers, 1,742 macros, 4.09 mm^2, setup met with 17 ps to spare on the layout estimate, no RAM over 4,096 bits in flops (189 s on 8 threads, 10.1 GB); worst path the base accumulator of a detrend lane (`inc_reg` to `acc_reg`); on `084ba94` +79 ps, and on `ea46216` -4 ps (a miss) with the scale accumulator of a detrend lane as its worst path, both differing from this tree only in the coding of the scheduler's last-start select; on `35ebced` the scheduler's last-start array (512 x 10 bits) was built from flops and the run failed; release 1.0 (commit `968264f`): 997,567 cells, 240,932 registers, 1,364 macros, 2.90 mm^2, +41 ps |
-| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | this tree's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit with RAM macro inputs held to the edge of their tables, and every unit meets every check with equivalence proved and the netlist reset check passed: `izs_rdma`, `izs_sched`, `izs_ingest`, `izs_scrunch`, `izs_tree1`, `izs_tree2`, `izs_detrend` and `izs_cand` on `084ba94`, whose RTL of these units is this tree's, and `izs_sched` again on `5d923fa`, each in its first call (least WC setup slack +25.5 ps, `izs_tree1`), `izs_wdma` on `f52cc94` and `izs_regs` and `izs_boxcar` on `ee7ae2c`, whose RTL has not changed since, and the primitives `izs_skid` and `izs_fifo` as in release 1.0; the shorter netlist test passed on the eleven unit netlists of `084ba94` (`make pd-top-test-vl-short`), which differ from this tree's in the `izs_sched` netlist only. Six-pass RTL before the fixes (`4248d31`): `izs_tree1` missed WC setup by 168.3 ps, `izs_tree2` slew by 5.3 ps, `izs_scrunch` BC hold by 0.3 ps, and equivalence gave no answer on `izs_wdma` and `izs_sched`; the shorter netlist test passed on its eleven unit netlists. Release 1.0's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block, and every block meets every check in its last call: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch`, `izs_tree1` (8), `izs_tree2`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8); `izs_tree1` and `izs_tree2` with the long-wire slew steps of `syn/config.mk` (worst slew slack at WC 10.0 ps and 14.7 ps), `izs_wdma` with the dont-use list set before the floorplan's timing repair and a hold margin of 15 ps; the shorter top-level test passed on the netlists of all eleven units (see the known issues). Layout sign-off of release 1.0 is this one call per block. The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call is not a release criterion |
+| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | this tree's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit with RAM macro inputs held to the edge of their tables, and every unit meets every check with equivalence proved and the netlist reset check passed: `izs_rdma`, `izs_sched`, `izs_ingest`, `izs_scrunch`, `izs_tree1`, `izs_tree2`, `izs_detrend` and `izs_cand` on `084ba94`, whose RTL of these units is this tree's, and `izs_sched` again on `5d923fa`, each in its first call (least WC setup slack +25.5 ps, `izs_tree1`), `izs_wdma` on `f52cc94` and `izs_regs` and `izs_boxcar` on `ee7ae2c`, whose RTL has not changed since, and the primitives `izs_skid` and `izs_fifo` as in release 1.0; the shorter netlist test passed on the eleven unit netlists of `5d923fa` and of `084ba94` (`make pd-top-test-vl-short`). Six-pass RTL before the fixes (`4248d31`): `izs_tree1` missed WC setup by 168.3 ps, `izs_tree2` slew by 5.3 ps, `izs_scrunch` BC hold by 0.3 ps, and equivalence gave no answer on `izs_wdma` and `izs_sched`; the shorter netlist test passed on its eleven unit netlists. Release 1.0's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block, and every block meets every check in its last call: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch`, `izs_tree1` (8), `izs_tree2`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8); `izs_tree1` and `izs_tree2` with the long-wire slew steps of `syn/config.mk` (worst slew slack at WC 10.0 ps and 14.7 ps), `izs_wdma` with the dont-use list set before the floorplan's timing repair and a hold margin of 15 ps; the shorter top-level test passed on the netlists of all eleven units (see the known issues). Layout sign-off of release 1.0 is this one call per block. The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call is not a release criterion |
 
 ## Known issues
 
@@ -228,7 +228,9 @@ specification or the requirements, or a feature not yet built.
   pd-top-test-vl-short` runs `top_pass0` stopped after 300 frames under Verilator, on the
   eleven units synthesized one by one at 8 beams under the RTL of `izs_top`, which holds no
   logic of its own. The stop closes block 0 as a job that runs through every unit to
-  candidates checked against the model. On the netlists of `084ba94` (876,435
+  candidates checked against the model. On the netlists of this tree's RTL (`5d923fa`, 876,938
+  cells) it passed in 1,930 s of simulation (319,647 cycles, the same checks), 2,102 s with the
+  rebuild of the scheduler's library, beside a CI run. On the netlists of `084ba94` (876,435
   cells) it passed in 2,304 s of simulation (319,647 cycles, 7.2 ms a cycle, 307,200 level-1
   words, 45,150 level-2 samples and 32 candidates matched), 5,089 s with the builds at a peak of
   5.0 GB, beside other jobs. On the six-pass netlists of commit `e2206fb` (861,624 cells) it
