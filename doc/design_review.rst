@@ -16,14 +16,11 @@ passes at 16 and 32, which also found the budgets, the packed memory map and
 the ring identity by block bits 3:2 sound for six passes.
 
 Every covering test named below is in the test list. All of them passed in
-the test step of ``.ci/run`` on a clean clone of commit ``35ebced``, which
-passed 153 tests in 2,633 s. The RTL has changed since only in
-``izs_sched`` (commit ``084ba94``, which keeps the last data start array per
-beam with a slice per pass). On that RTL the 21 scheduler unit tests and
-nine top-level tests were run in the simulator and passed, and the rest of
-the list has not been run again. ``make perf`` and ``make accuracy`` ran on
-the six-pass RTL, and the figures quoted from them are those of the
-README's results.
+the test step of ``.ci/run`` on a clean clone of commit ``5d923fa``, the
+present RTL, which passed 153 tests. ``make perf`` and ``make accuracy`` ran
+on commit ``084ba94``, whose RTL differs only in one select of
+``izs_sched``, and the figures quoted from them are those of the README's
+results.
 
 .. list-table::
    :header-rows: 1

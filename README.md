@@ -29,21 +29,26 @@ register header for software is `include/izs_regs.h`.
 
 ## Release
 
-Release 1.0 is commit `fedd7fe`, with every feature of the requirements' first release and
-the RTL of commit `36b1961`. Its layout sign-off is one `make pnr PD_BLOCKS=BLOCK` call per
-block, and its netlist test is the shorter top-level test on the eleven unit netlists.
-
-This tree adds the first of the later work, passes at 16 and 32 (passes 4 and 5), with the
-packed memory map, three-bit pass fields and the valid-range work of closed blocks (design
-review R30), and the fixes that its closure called for. The writer takes every block close in
-the cycle it arrives and flushes closed groups in the background, level 2 takes the next job's
+Release 1.1 has the RTL of commit `5d923fa`. It holds every feature of release 1.0 and the
+first of the requirements' later work, passes at 16 and 32 (passes 4 and 5), with the packed
+memory map, three-bit pass fields and the valid-range work of closed blocks (design review
+R30), and the fixes that its closure called for. The writer takes every block close in the
+cycle it arrives and flushes closed groups in the background, level 2 takes the next job's
 descriptor while a job runs and fills a tile's upper half behind the drain, per-stream arrays
 hold eight rows a beam indexed {beam, pass} from one definition in `rtl/izs_defs.vh` (the
 scheduler keeps its last data start per beam, a slice per pass, so that it stays under the RAM
 limit in flops), tree1 and scrunch register their inputs, and the layout holds RAM macro inputs
-to the edge of their tables. It is not a release. Release 1.1 waits for the layout of the units
-not yet laid out on their present RTL, the netlist test and `make accuracy` on this RTL, and for
-the misses in the known issues.
+to the edge of their tables. Its layout sign-off is one `make pnr PD_BLOCKS=BLOCK` call per
+unit with that limit, and its netlist test is the shorter top-level test on the eleven unit
+netlists. The results below name the commit of each run. The misses are in the known issues,
+among them pulse recovery (86.0% against 95%), the baseline of passes 2, 4 and 5, and the
+steady load of native blocks 33 and 34, which has not been run. The perf, STOP, beam and accuracy
+runs ran on `084ba94`, whose RTL differs only in the coding of one select of `izs_sched` that is
+proved equal (see the results).
+
+Release 1.0 is commit `fedd7fe`, with every feature of the requirements' first release and
+the RTL of commit `36b1961`. Its layout sign-off is one `make pnr PD_BLOCKS=BLOCK` call per
+block, and its netlist test is the shorter top-level test on the eleven unit netlists.
 
 ## Features
 
@@ -143,8 +148,8 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 | level 1 held by block closes, 64 beams, every stream closed in two walks of 544 closes behind full traffic, writes answered after 400 to 800 cycles | `make test` (`wdma_close`, `wdma_close_paced`) | 0 cycles per close, and DONE within 2,048 x N cycles of a walk of N closes (specification, Block closes) | 0 cycles held; the last walk (224 closes) done 76,457 and 69,922 cycles after its last close against 458,752; before the close path 131,594 cycles held over the walks, 1,722 at most for one close |
 | proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 260 s inside `.ci/run` on `5d923fa` (this tree's RTL), beside a netlist test; 246 s on `35ebced`, quiet; 230 s on `20ef7fc` before the closure fixes. On `084ba94` the scheduler's proof stopped on undefined bits of a part-select |
 | mutants | `make mutants` | 30, at most 2 waived | 32 rows (30 drawn for release 1.0 and M31 to M34 drawn later from the per-pass logic of the scheduler and the decimation, less M27 and M31, whose lines are gone): 30 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 128 s inside `.ci/run` on `5d923fa`; 112 s on `35ebced` |
-| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | six passes: 99.7% of lines and 99.0% of branches (97.8% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 89 of 89 cover points, 151 of 151 runs passed and merged, in the test step of `.ci/run` on `35ebced`; release 1.0 (`55bf92c`): 99.8% and 99.1%, 83 of 83 |
-| CI run time | `.ci/run` | at most 60 minutes on a quiet machine | six passes: 2,633 s (43.9 minutes) on a clean clone of `35ebced` with an empty HOME on an 8-core machine, with no simulation, synthesis or layout beside it: lint 11 s, elab 2 s, failure count 16 s, test 2,589 s (151 coverage runs and 2 simulator runs, 153 passed), coverage report 3 s, mutants 112 s and formal 246 s beside the test step. Before the tests ran once each: 3,151 s on `20ef7fc`, the same way. Release 1.0: 2,162 s on `0319cab`, the same way |
+| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | six passes: 99.7% of lines and 99.0% of branches (97.8% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 89 of 89 cover points, 151 of 151 runs passed and merged, in the test step of `.ci/run` on `5d923fa` (this tree's RTL), the same on `35ebced`; release 1.0 (`55bf92c`): 99.8% and 99.1%, 83 of 83 |
+| CI run time | `.ci/run` | at most 60 minutes on a quiet machine | six passes: 2,633 s (43.9 minutes) on a clean clone of `35ebced` with an empty HOME on an 8-core machine, with no simulation, synthesis or layout beside it: lint 11 s, elab 2 s, failure count 16 s, test 2,589 s (151 coverage runs and 2 simulator runs, 153 passed), coverage report 3 s, mutants 112 s and formal 246 s beside the test step. On `5d923fa`, this tree's RTL, the same way but beside a netlist test for its first 45 minutes: 3,037 s, test 2,994 s (153 passed), coverage report 6 s, mutants 128 s, formal 260 s, every step passed. Before the tests ran once each: 3,151 s on `20ef7fc`, the same way. Release 1.0: 2,162 s on `0319cab`, the same way |
 | full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | six passes, on `5d923fa` (this tree's RTL): 1,166,468 cells, 263,166 registers, 1,742 macros, 4.09 mm^2, setup met with 17 ps to spare on the layout estimate, no RAM over 4,096 bits in flops (189 s on 8 threads, 10.1 GB); worst path the base accumulator of a detrend lane (`inc_reg` to `acc_reg`); on `084ba94` +79 ps, and on `ea46216` -4 ps (a miss) with the scale accumulator of a detrend lane as its worst path, both differing from this tree only in the coding of the scheduler's last-start select; on `35ebced` the scheduler's last-start array (512 x 10 bits) was built from flops and the run failed; release 1.0 (commit `968264f`): 997,567 cells, 240,932 registers, 1,364 macros, 2.90 mm^2, +41 ps |
 | layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | this tree's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit with RAM macro inputs held to the edge of their tables, and every unit meets every check with equivalence proved and the netlist reset check passed: `izs_rdma`, `izs_sched`, `izs_ingest`, `izs_scrunch`, `izs_tree1`, `izs_tree2`, `izs_detrend` and `izs_cand` on `084ba94`, whose RTL of these units is this tree's, and `izs_sched` again on `5d923fa`, each in its first call (least WC setup slack +25.5 ps, `izs_tree1`), `izs_wdma` on `f52cc94` and `izs_regs` and `izs_boxcar` on `ee7ae2c`, whose RTL has not changed since, and the primitives `izs_skid` and `izs_fifo` as in release 1.0; the shorter netlist test passed on the eleven unit netlists of `5d923fa` and of `084ba94` (`make pd-top-test-vl-short`). Six-pass RTL before the fixes (`4248d31`): `izs_tree1` missed WC setup by 168.3 ps, `izs_tree2` slew by 5.3 ps, `izs_scrunch` BC hold by 0.3 ps, and equivalence gave no answer on `izs_wdma` and `izs_sched`; the shorter netlist test passed on its eleven unit netlists. Release 1.0's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block, and every block meets every check in its last call: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch`, `izs_tree1` (8), `izs_tree2`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8); `izs_tree1` and `izs_tree2` with the long-wire slew steps of `syn/config.mk` (worst slew slack at WC 10.0 ps and 14.7 ps), `izs_wdma` with the dont-use list set before the floorplan's timing repair and a hold margin of 15 ps; the shorter top-level test passed on the netlists of all eleven units (see the known issues). Layout sign-off of release 1.0 is this one call per block. The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call is not a release criterion |
 
