@@ -29,8 +29,8 @@ register header for software is `include/izs_regs.h`.
 
 ## Release
 
-Release 1.1 has the RTL of commit `5d923fa`. It holds every feature of release 1.0 and the
-first of the requirements' later work, passes at 16 and 32 (passes 4 and 5), with the packed
+Release 1.1 is commit `adade90`, with the RTL of commit `5d923fa`. It holds every feature of
+release 1.0 and the first of the requirements' later work, passes at 16 and 32 (passes 4 and 5), with the packed
 memory map, three-bit pass fields and the valid-range work of closed blocks (design review
 R30), and the fixes that its closure called for. The writer takes every block close in the
 cycle it arrives and flushes closed groups in the background, level 2 takes the next job's
