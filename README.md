@@ -30,21 +30,21 @@ register header for software is `include/izs_regs.h`.
 ## Release
 
 Release 1.1 is commit `adade90`, with the RTL of commit `5d923fa`. It holds every feature of
-release 1.0 and the first of the requirements' later work, passes at 16 and 32 (passes 4 and 5), with the packed
-memory map, three-bit pass fields and the valid-range work of closed blocks (design review
-R30), and the fixes that its closure called for. The writer takes every block close in the
-cycle it arrives and flushes closed groups in the background, level 2 takes the next job's
-descriptor while a job runs and fills a tile's upper half behind the drain, per-stream arrays
-hold eight rows a beam indexed {beam, pass} from one definition in `rtl/izs_defs.vh` (the
-scheduler keeps its last data start per beam, a slice per pass, so that it stays under the RAM
-limit in flops), tree1 and scrunch register their inputs, and the layout holds RAM macro inputs
-to the edge of their tables. Its layout sign-off is one `make pnr PD_BLOCKS=BLOCK` call per
-unit with that limit, and its netlist test is the shorter top-level test on the eleven unit
-netlists. The results below name the commit of each run. The misses are in the known issues,
-among them pulse recovery (86.0% against 95%), the baseline of passes 2, 4 and 5, and the
-steady load of native blocks 33 and 34, which has not been run. The perf, STOP, beam and accuracy
-runs ran on `084ba94`, whose RTL differs only in the coding of one select of `izs_sched` that is
-proved equal (see the results).
+release 1.0 and the first of the requirements' later work, passes at 16 and 32 (passes 4 and 5),
+with the packed memory map, three-bit pass fields and the valid-range work of closed blocks
+(design review R30), and the fixes that its closure called for. The writer takes every block
+close in the cycle it arrives and flushes closed groups in the background, level 2 takes the
+next job's descriptor while a job runs and fills a tile's upper half behind the drain,
+per-stream arrays hold eight rows a beam indexed {beam, pass} from one definition in
+`rtl/izs_defs.vh` (the scheduler keeps its last data start per beam, a slice per pass, so that
+it stays under the RAM limit in flops), tree1 and scrunch register their inputs, and the layout
+holds RAM macro inputs to the edge of their tables. Its layout sign-off is one `make pnr
+PD_BLOCKS=BLOCK` call per unit with that limit, and its netlist test is the shorter top-level
+test on the eleven unit netlists. The results below name the commit of each run. The misses are
+in the known issues, among them pulse recovery (86.0% against 95%), the baseline of passes 2, 4
+and 5, and the steady load of native blocks 33 and 34, which has not been run. The perf, STOP,
+beam and accuracy runs ran on `084ba94`, whose RTL differs only in the coding of one select of
+`izs_sched` that is proved equal (see the results).
 
 Release 1.0 is commit `fedd7fe`, with every feature of the requirements' first release and
 the RTL of commit `36b1961`. Its layout sign-off is one `make pnr PD_BLOCKS=BLOCK` call per
