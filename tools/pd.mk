@@ -184,16 +184,46 @@ pd-block-%: pd-layout-%
 # Both targets below run the netlist that make pnr laid out, so neither synthesizes again.
 
 # A block's netlist from unknown register values with the kit's cell models. Every control
-# output must be known after the reset. PD_PAYLOAD_<block> names one-bit payload that the
-# automatic rule misses: the td_* fields of rdma ride with f_done, and wb_start_valid of wdma
-# is a field of a DONE event under wb_valid.
-PD_PAYLOAD_rdma = td_last_tile td_rd_err
-PD_PAYLOAD_wdma = wb_start_valid
+# output must be known after the reset. A one-bit output is a control unless PD_PAYLOAD_<unit>
+# names it, and a name goes there only when a strobe of its own bundle qualifies it. Buses are
+# payload. skid, fifo and regs have no one-bit payload.
+
+# tc_* under tc_valid, jd_any_live under jd_valid
+PD_PAYLOAD_sched = tc_last_tile tc_cold jd_any_live
+
+# rf_last_tile under rf_valid, f_half under f_valid, td_* under f_done, cr_* under cr_valid
+PD_PAYLOAD_rdma = rf_last_tile f_half td_last_tile td_rd_err cr_err cr_cold
+
+# wb_* under wb_valid (wb_start_valid is a field of the event, not a strobe), fence_err under
+# fence_valid, m_axi_wlast under m_axi_wvalid
+PD_PAYLOAD_wdma = wb_kind wb_start_valid wb_start_cfg wb_any_live wb_wr_err fence_err m_axi_wlast
+
+# under ing_valid
+PD_PAYLOAD_ingest = ing_last ing_close
+
+# under scr_valid
+PD_PAYLOAD_scrunch = scr_last scr_start scr_start_cfg scr_close scr_close_any
+
+# under t1_valid
+PD_PAYLOAD_tree1 = t1_half t1_last t1_start t1_start_cfg t1_close t1_close_any
+
+# under l2_valid
+PD_PAYLOAD_tree2 = l2_first l2_last l2_rd_err l2_last_tile
+
+# dt_jd_any_live under dt_jd_valid, dt_cw_drop under dt_cw_valid, the rest under dt_valid
+PD_PAYLOAD_detrend = dt_jd_any_live dt_first dt_last dt_last_tile dt_job_first dt_rd_err dt_cold dt_cw_drop
+
+# cw_last under cw_valid, bx_jd_any_live under bx_jd_valid, the rest under bx_valid
+PD_PAYLOAD_boxcar = cw_last bx_jd_any_live bx_first bx_last bx_last_tile bx_job_first bx_rd_err bx_cold
+
+# under m_axis_cand_tvalid
+PD_PAYLOAD_cand = m_axis_cand_tlast
 
 pd-reset-%:
-	@mkdir -p $(PD_BUILD)/sim/$*
+	@rm -f $(PD_BUILD)/sim/$*/reset.result && mkdir -p $(PD_BUILD)/sim/$*
 	@python3 tools/pnr_gate_tb.py reset $(PD_BUILD)/synth/$*/netlist.v $(call pd_top,$*) \
-	  $(PD_PAYLOAD_$*) > $(PD_BUILD)/sim/$*/tb_reset.sv
+	  $(PD_PAYLOAD_$*) > $(PD_BUILD)/sim/$*/tb_reset.sv || \
+	  { echo FAIL > $(PD_BUILD)/sim/$*/reset.result; echo "FAIL netlist reset $* (no testbench)"; exit 1; }
 	@$(POPPY) sim -nospecify --top tb_reset $(PD_BUILD)/sim/$*/tb_reset.sv \
 	  $(PD_BUILD)/synth/$*/netlist.v $(PD_CELL_MODELS) $(wildcard rtl/macros/*.v) \
 	  > $(PD_BUILD)/sim/$*/reset.log 2>&1; rc=$$?; \
@@ -498,7 +528,9 @@ pd-top-rtl-vl:
 # zero starts every register of both at 0, so any mismatch is real. The flip-flops of the netlist
 # hold the complement of the register in their table (QN), so their tables start at 1.
 # random draws the start from SEED for each copy on its own.
-# PD_LOCKSTEP_PAYLOAD_<unit> names one-bit outputs that ride under a strobe.
+# PD_LOCKSTEP_PAYLOAD_<unit> names one-bit outputs that ride under a strobe. These lists are
+# kept apart from PD_PAYLOAD_<unit>, which also names unreset fields of skid and FIFO words,
+# so that the lockstep keeps comparing those every cycle.
 PD_LOCKSTEP_START ?= zero
 PD_LOCKSTEP_DIR = $(PD_TOP_DIR)/lockstep
 PD_LOCKSTEP_PAYLOAD_ingest = ing_last

@@ -179,7 +179,7 @@ def block_figures(build, block):
     if row.get("eqcheck") not in (None, 0):
         problems.append(f"eqcheck exit {row['eqcheck']}")
     if row.get("reset") not in (None, "PASS"):
-        problems.append("netlist leaves reset with unknown one-bit outputs")
+        problems.append("netlist leaves reset with unknown control outputs")
     for memory in row.get("synth_flop_memories", []):
         problems.append(f"flop memory {memory}")
     return row, problems

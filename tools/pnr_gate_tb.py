@@ -33,8 +33,16 @@ def declarations(port_list):
     return lines
 
 
+def check_payload_names(port_list, top, payload_names):
+    one_bit = {name for direction, width, name in port_list if direction == "output" and width == 1}
+    strays = sorted(payload_names - one_bit)
+    if strays:
+        sys.exit(f"payload names that are no one-bit output of {top}: {' '.join(strays)}")
+
+
 def reset_bench(netlist, top, payload_names):
     port_list = ports(netlist, top)
+    check_payload_names(port_list, top, payload_names)
     names = [name for _, _, name in port_list]
     if "clk" not in names or "rst_n" not in names:
         sys.exit(f"{top} needs the ports clk and rst_n")
@@ -46,21 +54,12 @@ def reset_bench(netlist, top, payload_names):
     lines += [f"      .{names[-1]}({names[-1]})", "  );", ""]
 
     inputs = [name for direction, _, name in port_list if direction == "input" and name != "clk"]
-    outputs = {name for direction, _, name in port_list if direction == "output"}
 
-    # One-bit payload rides beside an output strobe that shares its prefix and ends in "valid"
-    # (tc_valid for tc_cold, m_axi_wvalid for m_axi_wlast), or is named.
-    def payload(name):
-        if name in payload_names:
-            return True
-        if name.endswith("valid"):
-            return False
-        return any(f"{name[:cut]}valid" in outputs for cut in range(1, len(name)))
-
+    # A one-bit output is a control unless the unit's payload list names it. Buses are payload.
     controls = [name for direction, width, name in port_list
-                if direction == "output" and width == 1 and not payload(name)]
+                if direction == "output" and width == 1 and name not in payload_names]
     payload_outputs = [name for direction, width, name in port_list
-             if direction == "output" and (width > 1 or payload(name))]
+                       if direction == "output" and (width > 1 or name in payload_names)]
 
     lines += ["  integer unknown_controls;", "  integer unknown_payload;", "", "  initial begin"]
     lines.append("    clk = 1'b0;")
@@ -83,6 +82,7 @@ def reset_bench(netlist, top, payload_names):
               "    @(posedge clk);", "    @(negedge clk);", "    sample(1);",
               f"    repeat ({CHECK_CYCLES}) @(posedge clk);", "    @(negedge clk);",
               f"    sample({CHECK_CYCLES + 1});",
+              f"    $display(\"one-bit payload: {' '.join(sorted(payload_names)) or 'none'}\");",
               f"    $display(\"{len(controls)} control outputs, {len(payload_outputs)} payload outputs, %0d unknown controls, %0d unknown payload\",",
               "             unknown_controls, unknown_payload);",
               "    if (unknown_controls == 0) $display(\"TEST PASSED\");",
@@ -138,6 +138,7 @@ def lockstep(netlist, top, arguments):
     params = [argument for argument in arguments if "=" in argument]
     payload_names = {argument for argument in arguments if "=" not in argument}
     port_list = ports(netlist, top)
+    check_payload_names(port_list, top, payload_names)
     names = [name for _, _, name in port_list]
     if "clk" not in names or "rst_n" not in names:
         sys.exit(f"{top} needs the ports clk and rst_n")
