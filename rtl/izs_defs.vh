@@ -37,6 +37,12 @@
 // are indexed {beam, pass}, so no index that the field widths allow can pass their end.
 `define IZS_STREAM(beam, pass) {beam, pass}
 
+// SPECTRUM STORE
+// The input FIFO holds two frames, a late one and the on-time one behind it, because the arrival
+// rule lets both come in one burst at line rate.
+`define IZS_BUF_SLOTS(max_beams) (2 * (max_beams))
+`define IZS_SLOT_W(max_beams) $clog2(`IZS_BUF_SLOTS(max_beams))
+
 // MEMORY LAYOUT
 `define IZS_BUF_SHIFT 21
 `define IZS_DEC_BUF_SHIFT 20

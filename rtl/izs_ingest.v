@@ -72,19 +72,19 @@ module izs_ingest #(
 );
 
   localparam DATA_W = 128;
-  localparam SLOT_W = $clog2(MAX_BEAMS);
+  localparam SLOT_W = `IZS_SLOT_W(MAX_BEAMS);
   localparam SLOT_CNT_W = SLOT_W + 1;
-  localparam BUF_DEPTH = MAX_BEAMS * `IZS_SPEC_BEATS / 2;
+  localparam BUF_DEPTH = `IZS_BUF_SLOTS(MAX_BEAMS) * `IZS_SPEC_BEATS / 2;
   localparam BUF_AW = $clog2(BUF_DEPTH);
   localparam DESC_DEPTH = 2 * MAX_BEAMS;
   localparam RUN_W = 16;  // slots of a run less one
   localparam RUN_HIGH_W = RUN_W - SLOT_W;
   localparam DESC_W = 2 + `IZS_BEAM_W + SLOT_W + 6 + RUN_HIGH_W;
-  localparam STEP_W = SLOT_W + 1;
+  localparam STEP_W = $clog2(MAX_BEAMS) + 1;  // beams a run moves at one arrival, up to MAX_BEAMS
   localparam OWED_W = 8;
   localparam WALK_W = RUN_W + 1;  // walked beams owed to CNT_MISSING
   localparam [5:0] LAST_BEAT = `IZS_SPEC_BEATS - 1;
-  localparam [SLOT_CNT_W-1:0] SLOTS = MAX_BEAMS;
+  localparam [SLOT_CNT_W-1:0] SLOTS = `IZS_BUF_SLOTS(MAX_BEAMS);
   localparam [7:0] BEAM_LIMIT = MAX_BEAMS;
 
   // DESCRIPTOR KINDS

@@ -8,13 +8,13 @@ module izs_ingest_frame #(
     input wire rst_n,
 
     // DESCRIPTORS
-    input  wire                         desc_valid,
-    output wire                         desc_ready,
-    output wire                         desc_skip,
-    input  wire [                  1:0] desc_kind,
-    input  wire [      `IZS_BEAM_W-1:0] desc_beam,
-    input  wire [$clog2(MAX_BEAMS)-1:0] desc_slot,
-    input  wire [                  5:0] desc_last_beat,
+    input  wire                              desc_valid,
+    output wire                              desc_ready,
+    output wire                              desc_skip,
+    input  wire [                       1:0] desc_kind,
+    input  wire [           `IZS_BEAM_W-1:0] desc_beam,
+    input  wire [`IZS_SLOT_W(MAX_BEAMS)-1:0] desc_slot,
+    input  wire [                       5:0] desc_last_beat,
 
     // CONFIGURATION
     input  wire [`IZS_BEAM_CNT_W-1:0] cfg_beams,
@@ -35,24 +35,24 @@ module izs_ingest_frame #(
     output wire                       ing_boundary,
 
     // JOBS
-    output wire                         job_valid,
-    input  wire                         job_ready,
-    output wire [                  1:0] job_kind,
-    output wire                         job_dead,
-    output wire [      `IZS_BEAM_W-1:0] job_beam,
-    output wire [$clog2(MAX_BEAMS)-1:0] job_slot,
-    output wire [                  5:0] job_last_beat,
-    output wire [    `IZS_SAMPLE_W-1:0] job_sample,
-    output wire [      `IZS_PASSES-1:0] job_start,
-    output wire [      `IZS_PASSES-1:0] job_start_cfg,
-    output wire [      `IZS_PASSES-1:0] job_close_pass,
-    output wire                         job_zdm_en,
-    output wire [                  7:0] job_zdm_level,
-    output wire [       `IZS_SNR_W-1:0] job_snr_thr,
-    output wire [      `IZS_PASSES-1:0] job_pass_en,
-    output wire [      `IZS_PASSES-1:1] job_dec_sum,
-    input  wire                         spec_idle,
-    output wire                         frame_idle,
+    output wire                              job_valid,
+    input  wire                              job_ready,
+    output wire [                       1:0] job_kind,
+    output wire                              job_dead,
+    output wire [           `IZS_BEAM_W-1:0] job_beam,
+    output wire [`IZS_SLOT_W(MAX_BEAMS)-1:0] job_slot,
+    output wire [                       5:0] job_last_beat,
+    output wire [         `IZS_SAMPLE_W-1:0] job_sample,
+    output wire [           `IZS_PASSES-1:0] job_start,
+    output wire [           `IZS_PASSES-1:0] job_start_cfg,
+    output wire [           `IZS_PASSES-1:0] job_close_pass,
+    output wire                              job_zdm_en,
+    output wire [                       7:0] job_zdm_level,
+    output wire [            `IZS_SNR_W-1:0] job_snr_thr,
+    output wire [           `IZS_PASSES-1:0] job_pass_en,
+    output wire [           `IZS_PASSES-1:1] job_dec_sum,
+    input  wire                              spec_idle,
+    output wire                              frame_idle,
 
     // EVENTS
     output wire                     ev_missing,
@@ -60,7 +60,7 @@ module izs_ingest_frame #(
     output wire [`IZS_SAMPLE_W-1:0] frame_count
 );
 
-  localparam SLOT_W = $clog2(MAX_BEAMS);
+  localparam SLOT_W = `IZS_SLOT_W(MAX_BEAMS);
   localparam integer LAST_BEAM_INDEX = MAX_BEAMS - 1;
   localparam [`IZS_BEAM_W-1:0] LAST_BEAM = LAST_BEAM_INDEX[`IZS_BEAM_W-1:0];
   localparam [`IZS_PASSES-1:0] ALL_PASSES = {`IZS_PASSES{1'b1}};

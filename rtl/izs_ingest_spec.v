@@ -3,31 +3,31 @@
 
 module izs_ingest_spec #(
     parameter MAX_BEAMS  = 64,
-    parameter BUF_AW     = 11,
+    parameter BUF_AW     = 12,
     parameter BEAT_DEPTH = 8
 ) (
     input wire clk,
     input wire rst_n,
 
     // JOBS
-    input  wire                         job_valid,
-    output wire                         job_ready,
-    input  wire [                  1:0] job_kind,
-    input  wire                         job_dead,
-    input  wire [      `IZS_BEAM_W-1:0] job_beam,
-    input  wire [$clog2(MAX_BEAMS)-1:0] job_slot,
-    input  wire [                  5:0] job_last_beat,
-    input  wire [    `IZS_SAMPLE_W-1:0] job_sample,
-    input  wire [      `IZS_PASSES-1:0] job_start,
-    input  wire [      `IZS_PASSES-1:0] job_start_cfg,
-    input  wire [      `IZS_PASSES-1:0] job_close_pass,
-    input  wire                         job_zdm_en,
-    input  wire [                  7:0] job_zdm_level,
-    input  wire [       `IZS_SNR_W-1:0] job_snr_thr,
-    input  wire [      `IZS_PASSES-1:0] job_pass_en,
-    input  wire [      `IZS_PASSES-1:1] job_dec_sum,
-    output wire                         spec_idle,
-    output wire                         spec_empty,
+    input  wire                              job_valid,
+    output wire                              job_ready,
+    input  wire [                       1:0] job_kind,
+    input  wire                              job_dead,
+    input  wire [           `IZS_BEAM_W-1:0] job_beam,
+    input  wire [`IZS_SLOT_W(MAX_BEAMS)-1:0] job_slot,
+    input  wire [                       5:0] job_last_beat,
+    input  wire [         `IZS_SAMPLE_W-1:0] job_sample,
+    input  wire [           `IZS_PASSES-1:0] job_start,
+    input  wire [           `IZS_PASSES-1:0] job_start_cfg,
+    input  wire [           `IZS_PASSES-1:0] job_close_pass,
+    input  wire                              job_zdm_en,
+    input  wire [                       7:0] job_zdm_level,
+    input  wire [            `IZS_SNR_W-1:0] job_snr_thr,
+    input  wire [           `IZS_PASSES-1:0] job_pass_en,
+    input  wire [           `IZS_PASSES-1:1] job_dec_sum,
+    output wire                              spec_idle,
+    output wire                              spec_empty,
 
     // SPECTRUM BUFFER
     output wire              buf_rd_req,
@@ -450,7 +450,7 @@ module izs_ingest_spec #(
 
   // PASS A ACCUMULATORS
   wire job_take = job_valid && state_reg == ST_IDLE;
-  wire [BUF_AW-1:0] slot_wide = {{(BUF_AW - $clog2(MAX_BEAMS)) {1'b0}}, job_slot};
+  wire [BUF_AW-1:0] slot_wide = {{(BUF_AW - `IZS_SLOT_W(MAX_BEAMS)) {1'b0}}, job_slot};
   wire [BUF_AW-1:0] slot_base = (slot_wide << 4) + (slot_wide << 3);
 
   always @(posedge clk) begin
