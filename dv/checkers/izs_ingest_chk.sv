@@ -35,6 +35,7 @@ module izs_ingest_chk #(
     input logic [            5:0] head_beam_reg,
     input logic [            5:0] head_top,
     input logic                   first_arrival,       // first beat of a spectrum while RUNNING
+    input logic                   store_over,          // more spectra stored than the FIFO holds
     input logic                   arrival_drop_reg,
     input logic                   ev_dropped,
     input logic [           16:0] owed_missing_reg,
@@ -191,6 +192,14 @@ module izs_ingest_chk #(
     $error("%m: run head beam above its top beam");
   end
 
+  // SPECTRUM STORE
+  a_store_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !store_over)
+  else begin
+    izs_check_pkg::failures++;
+    $error("%m: more spectra stored than the FIFO holds");
+  end
+
   // DROP COUNT
   // The drop pulse at arrival is the only CNT_DROPPED event, so every dropped spectrum is counted
   // once, whatever becomes of its slot.
@@ -264,6 +273,7 @@ bind izs_ingest izs_ingest_chk #(
     .head_beam_reg(head_beam_reg),
     .head_top(head_top),
     .first_arrival(first && first_live),
+    .store_over(used_reg > SLOTS),
     .arrival_drop_reg(arrival_drop_reg),
     .ev_dropped(ev_dropped),
     .owed_missing_reg(owed_missing_reg),

@@ -3,6 +3,7 @@
 module tb_ingest;
 
   localparam MAX_BEAMS = 64;
+  localparam int SLOTS = 2 * MAX_BEAMS;  // spectra the input FIFO holds
   localparam CH = 768;
   localparam ROWS = 1024;
   localparam PASSES = `IZS_PASSES;
@@ -260,6 +261,7 @@ module tb_ingest;
   int watchdog = 3000000;
   int ready_pct = 100;
   int gap_pct = 0;
+  bit line_rate = 0;  // next spectrum on the cycle after the last beat
   int spectra_out = 0;
   int cfg_starts_out = 0;  // spectra with a start of type configuration
   int mixed_starts_out = 0;  // and of type start in another pass
@@ -740,7 +742,7 @@ module tb_ingest;
   initial begin
     Spectrum s;
     forever begin
-      @(negedge clk);
+      if (!line_rate || send_q.size() == 0) @(negedge clk);
       s_valid = 1'b0;
       s_last  = 1'b0;
       if (send_q.size() != 0 && rst_n) begin
@@ -770,10 +772,12 @@ module tb_ingest;
 
   // BEATS OF THE SPECTRUM IN FLIGHT
   int beats_in = 0;
+  int arrival_cycles[$];  // first beats at line rate
 
   always @(posedge clk) begin
     if (!rst_n) beats_in <= 0;
     else if (s_valid && s_ready) beats_in <= s_last ? 0 : beats_in + 1;
+    if (rst_n && line_rate && s_valid && s_ready && beats_in == 0) arrival_cycles.push_back(cycle);
   end
 
   // ROW STREAM MONITOR
@@ -1072,10 +1076,10 @@ module tb_ingest;
   task automatic scenario_drop();
     start_run(8, 4'b0001, 0);
     hold_ready = 1;
-    for (int i = 0; i < MAX_BEAMS + 8; i++) begin
+    for (int i = 0; i < SLOTS + 8; i++) begin
       Spectrum s;
       s = new_spectrum(i % 8, 48, 1, 100);
-      s.dropped = i >= MAX_BEAMS;
+      s.dropped = i >= SLOTS;
       send(s);
     end
     wait_sent();
@@ -1084,6 +1088,82 @@ module tb_ingest;
     hold_ready = 0;
     stop();
     check_counters();
+  endtask
+
+  // Frame 0 comes at t0 and frame k within the k-th interval of 31,457 cycles after it, all at
+  // line rate. Frame 1 ends with its interval and frame 2 begins with the next, the longest burst
+  // the arrival rule allows, and frame 3 begins its interval. At 52% the consumer takes a
+  // spectrum in about 245 cycles, so 64 beams are worked in about half a sample time and the
+  // backlog passes one frame. Nothing may drop. Then, with the consumer stalled, one spectrum more
+  // than the FIFO holds arrives, and that one alone is dropped.
+  localparam int INTERVAL = 31457;
+  localparam int FRAME_CYCLES = MAX_BEAMS * 48;
+
+  task automatic send_frame_at(int at);
+    while (cycle < at) @(negedge clk);
+    send_frame(MAX_BEAMS, 0);
+  endtask
+
+  task automatic scenario_two_frames();
+    int t0;
+    int first[4];
+    int peak;
+    start_run(MAX_BEAMS, ALL_PASSES, 0);
+    ready_pct = 52;
+    line_rate = 1;
+    arrival_cycles.delete();
+
+    // the burst
+    send_frame(MAX_BEAMS, 0);
+    while (arrival_cycles.size() == 0) @(negedge clk);
+    t0 = arrival_cycles[0];
+    send_frame_at(t0 + 2 * INTERVAL - FRAME_CYCLES - 1);
+    send_frame_at(t0 + 2 * INTERVAL);
+    peak = 0;
+    while (arrival_cycles.size() < 3 * MAX_BEAMS || sending) begin
+      @(negedge clk);
+      if (arrival_cycles.size() - spectra_out > peak) peak = arrival_cycles.size() - spectra_out;
+    end
+    send_frame_at(t0 + 3 * INTERVAL);
+    wait_outputs();
+
+    // arrival times against the rule
+    for (int f = 0; f < 4; f++) begin
+      first[f] = arrival_cycles[f*MAX_BEAMS] - t0;
+      if (arrival_cycles[(f+1)*MAX_BEAMS-1] - t0 - first[f] != FRAME_CYCLES - 48)
+        fail($sformatf("frame %0d not at line rate", f));
+      if (f > 0 && (first[f] < f * INTERVAL || first[f] + FRAME_CYCLES > (f + 1) * INTERVAL))
+        fail($sformatf("frame %0d from t0 + %0d, outside its interval", f, first[f]));
+    end
+    $display("frames from t0 + %0d, %0d, %0d and %0d, up to %0d spectra waiting", first[0],
+             first[1], first[2], first[3], peak);
+    if (first[2] - first[1] - FRAME_CYCLES > 4)
+      fail($sformatf(
+           "frame 2 came %0d cycles after frame 1 ended", first[2] - first[1] - FRAME_CYCLES));
+    if (peak <= MAX_BEAMS)
+      fail($sformatf("%0d spectra waiting at most, not more than a frame", peak));
+    check_arrival_drops();
+    check_counters();
+    check_irq(0, 0);
+
+    // one spectrum more than the FIFO holds, the last of them dropped
+    hold_ready = 1;
+    for (int i = 0; i <= SLOTS; i++) begin
+      Spectrum s;
+      s = new_spectrum(i % MAX_BEAMS, 48, 1, $urandom_range(40, 200));
+      s.dropped = i == SLOTS;
+      send(s);
+    end
+    wait_sent();
+    repeat (200) @(negedge clk);
+    check_arrival_drops();
+    check_counters();
+    if (n_dropped != 1) fail($sformatf("model counts %0d dropped, expected 1", n_dropped));
+    check_irq(1, 0);
+    release_rows();
+    send_beams(1, MAX_BEAMS - 1);
+    stop();
+    check_frame_and_counters();
   endtask
 
   // Row stream held back until the descriptor order is full. Spectra in beam order fill the
@@ -1103,7 +1183,7 @@ module tb_ingest;
     while (after_run < 2 * BEAMS) begin
       Spectrum s;
       s = new_spectrum(sent % BEAMS, 48, 1, $urandom_range(40, 200));
-      s.dropped = sent >= MAX_BEAMS;
+      s.dropped = sent >= SLOTS;
       send(s);
       wait_sent();
       @(negedge clk);
@@ -1131,12 +1211,12 @@ module tb_ingest;
     frames_then_stop(BEAMS, 3);
 
     // STOP with the order full and a long run queued. Everything queued is discarded, and a run
-    // is dropped whole rather than slot by slot. The buffer holds the first MAX_BEAMS spectra,
-    // and every later one is counted as dropped when it arrives.
+    // is dropped whole rather than slot by slot. The buffer holds the first SLOTS spectra, and
+    // every later one is counted as dropped when it arrives.
     run();
     hold_ready = 1;
     for (int i = 0; i < 3 * MAX_BEAMS + 400; i++) send_q.push_back(new_spectrum(i % BEAMS, 48, 1, 90));
-    n_dropped += 2 * MAX_BEAMS + 400;
+    n_dropped += 3 * MAX_BEAMS + 400 - SLOTS;
     wait_sent();
     if (!dut.run_valid_reg) fail("no run before the STOP");
     loose = 1;
@@ -1228,8 +1308,8 @@ module tb_ingest;
   endtask
 
   // Buffer and order filled in beam order with the row stream held, until a run waits. The
-  // buffer takes the first MAX_BEAMS spectra, so every later one is dropped. At MAX_BEAMS +
-  // stray_at a spectrum of beam stray_beam is sent, which finds no slot but room in the order.
+  // buffer takes the first SLOTS spectra, so every later one is dropped. At SLOTS + stray_at a
+  // spectrum of beam stray_beam is sent, which finds no slot but room in the order.
   task automatic fill_until_run(int beams, int stray_at, int stray_beam);
     int sent;
     bit stray_sent;
@@ -1238,9 +1318,9 @@ module tb_ingest;
     while (!dut.run_valid_reg) begin
       Spectrum s;
       bit stray;
-      stray = !stray_sent && sent == MAX_BEAMS + stray_at;
+      stray = !stray_sent && sent == SLOTS + stray_at;
       s = new_spectrum(stray ? stray_beam : sent % beams, 48, 1, $urandom_range(40, 200));
-      s.dropped = stray || sent >= MAX_BEAMS;
+      s.dropped = stray || sent >= SLOTS;
       send(s);
       wait_sent();
       @(negedge clk);
@@ -1268,7 +1348,7 @@ module tb_ingest;
     int beam;
     start_run(BEAMS, 4'b0001, 0);
     hold_ready = 1;
-    fill_until_run(BEAMS, 5, BEAMS + 7);
+    fill_until_run(BEAMS, 0, BEAMS + 7);
     beam = run_last;
     for (int i = 0; i < 3 * BEAMS + 14; i++) begin
       int next;
@@ -1656,6 +1736,7 @@ module tb_ingest;
       "rows": scenario_rows();
       "framing": scenario_framing();
       "drop": scenario_drop();
+      "two_frames": scenario_two_frames();
       "boundary": scenario_boundary(0);
       "boundary_add": scenario_boundary(1);
       "boundary_close": scenario_boundary(2);
