@@ -757,7 +757,13 @@ A spectrum is 48 beats of 16 channels. The beam number is taken from
   spectrum bad. It is discarded, counted in ``CNT_BAD_BEAM``, and takes
   no part in framing.
 
-The input FIFO holds ``MAX_BEAMS`` whole spectra, and ingest keeps the
+At a boundary with an activation pending, the spectrum that would begin
+the frame is checked against the old ``BEAMS`` to decide whether it begins
+the frame, and against the new ``BEAMS`` after the activation. If its beam
+is at or above the new count, it still begins that frame and is then bad,
+so it holds no slot, and a lower beam that follows belongs to that frame.
+
+The input FIFO holds 2 x ``MAX_BEAMS`` whole spectra, and ingest keeps the
 order of up to 2 x ``MAX_BEAMS`` spectra, stored or not, that wait to be
 processed. A spectrum whose first beat finds no free slot in the FIFO, or
 no room in that order, is dropped. Its beats up to TLAST are discarded.
@@ -807,10 +813,14 @@ beam among them has already been counted in ``CNT_MISSING``.
 
 The length checks apply to every spectrum received while RUNNING, so a
 short or long spectrum is counted in ``CNT_SHORT`` or ``CNT_LONG`` even
-when it is also dropped or has a bad beam. At 64
-beams ingest processes one frame in about half a sample time, so no
-spectrum is dropped while frame k arrives within the k-th interval of
-31,457 cycles after the first, at any rate within it.
+when it is also dropped or has a bad beam.
+
+No spectrum is dropped while frame k arrives within the k-th interval of
+31,457 cycles after the first, at any rate within it. At most two frames
+then come in one burst at line rate (a late frame followed by an on-time
+one), which the FIFO holds, and at 64 beams ingest processes one frame in
+about half a sample time, so the FIFO has emptied before another such
+burst can begin.
 
 Frames
 ~~~~~~
@@ -841,9 +851,10 @@ to 40 and beams 0 to 49 of frame k + 1 never arrive, beams 50 to 63 of
 frame k + 1 join frame k, beams 41 to 49 of frame k are dead-filled, and
 every later native sample index is one less than the true frame count.
 Because a bad spectrum takes no part in framing, a frame that begins at a
-boundary raising ``BEAMS`` must start with a beam below the old count. With
-``BEAMS`` = 0 no frame begins, so a COMMIT while RUNNING then activates
-only at STOP.
+boundary raising ``BEAMS`` must start with a beam below the old count.
+While ``BEAMS`` = 0 is active no frame begins (the boundary frame of an
+activation to 0 has already begun), so a COMMIT while RUNNING then
+activates only at STOP.
 
 Rows
 ----
