@@ -76,7 +76,7 @@ Units
    * - ``izs_ingest``
      - length checks, frame tracking, dead fill, mask, zero-DM, monotonic
        remap onto 1,024 rows, live-row count, data-start and close tokens
-     - input FIFO of ``MAX_BEAMS`` spectra, row assembly buffer
+     - input FIFO of 2 x ``MAX_BEAMS`` spectra, row assembly buffer
    * - ``izs_scrunch``
      - pass-0 pass-through, decimation by 2, 4, 8, 16 and 32 with per-beam
        phase, block and position numbering
@@ -122,9 +122,12 @@ banks (ping-pong or even and odd).
 Front end
 ---------
 
-ingest keeps one frame of spectra in its FIFO, so the beamformer may send a
-frame at line rate provided frames average one per sample time. The
-configuration boundary is a point in ingest's processing order. Ingest
+ingest keeps two frames of spectra in its FIFO, the largest burst at line
+rate that the arrival rule of the specification allows, and works one frame
+in about half a sample time, so the FIFO has emptied before another such
+burst can begin.
+
+The configuration boundary is a point in ingest's processing order. Ingest
 pulses ``ing_boundary`` before it processes the first spectrum of frame
 1,024n, regs swaps banks in that cycle, and ingest processes the spectrum
 one cycle later with the new tables. Every row beat therefore carries the
@@ -134,8 +137,8 @@ configuration it was formed with, and the job descriptor copies
 Row formation merges channels in row order, which is why REMAP must be
 monotonic. An entry that goes backwards would need a row that has already
 left, so that channel is dropped and the rule is stated in the
-specification. Up to four channels share a row in a wide band, so rows are
-10 bits and saturate at 1,023.
+specification. Any number of channels may share a row, and up to four do
+in a wide band, so rows are 10 bits and the sum saturates at 1,023.
 
 scrunch gives each beam its own phase in every pass (offset b mod 2^p).
 Without it every beam would finish its decimated samples in the same
@@ -725,8 +728,8 @@ RAM inventory
      - Shape at 64 beams
      - Bits
    * - ingest FIFO
-     - 64 spectra x 48 beats x 128 bits
-     - 0.39 M
+     - 128 spectra x 48 beats x 128 bits
+     - 0.79 M
    * - REMAP banks
      - 2 x 768 x 10
      - 15 k

@@ -47,19 +47,22 @@ results.
      - serious
      - The skip of trials below 512 in passes 1 to 3 is required (96 cycles
        per decimated tree), per-beam sample phases spread the decimated
-       work, and the FIFO holds one whole frame.
+       work, and the FIFO holds two whole frames.
      - ``tree1_basic`` and ``tree1_random`` (cycles per tree with the trees
        of one pass back to back, checked at 160 for pass 0 and 128 for each
        of passes 1 to 5, and the rate of pass-0 trees mixed with decimated
        ones printed but not checked), ``top_linerate`` (whole frames at line
-       rate), ``make perf`` (drops at full load)
+       rate), ``top_frame_edges`` and ``top_frame_edges_six`` (frames at the
+       edges of their intervals at 64 beams, one pass and six), ``make perf``
+       (drops at full load), ``make perf-edges`` (full load with frames moved
+       within their intervals)
    * - R3
      - 8-bit saturating rows clip wherever two channels share a row. A
        uniform 1/f^2 map of a 1.5:1 band at mean 128 clips half the time in
        the top rows, and S/N and recovery fail.
      - serious
-     - Rows are 10 bits (up to four channels, saturating at 1,023), level-1
-       words 15 bits in a 16-bit memory word.
+     - Rows are 10 bits (any number of channels per row, the sum saturating
+       at 1,023), level-1 words 15 bits in a 16-bit memory word.
      - ``top_wideband``, ``ingest_rows``
    * - R4
      - Tables swapped at arrival time give spectra of block n - 1 still in

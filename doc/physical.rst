@@ -25,16 +25,76 @@ Output load                    2 fF
 
 The layout settings are in ``syn/config.mk``. A unit is laid out from the same file by
 setting ``DESIGN_NAME`` to the unit on the make command line, and the file picks the few
-settings that differ by that name. The core is 40% utilized at a placement density of 0.6, the
-macros have a 10 um halo (2 um in ``izs_tree2``), hold is repaired with a 10 ps margin (15 ps
-in ``izs_wdma``) and slew with a 10% margin (20% in ``izs_tree2``). In ``izs_wdma`` the
-dont-use list is set before the timing repair of the floorplan step
-(``syn/floorplan_dont_use.tcl``), which the flow runs without it. Two units get one more slew step (see Slew in
-``izs_tree1`` and ``izs_tree2``). ``izs_tree2`` repairs slew once more before global routing,
-with every wire past 200 um taken as a violation (``syn/long_wire_repair.tcl``). After the
-timing repair of global routing, ``izs_tree1`` gives about twice the drive to each buffer and
-inverter whose net reaches the slew margin on the global-route estimate
-(``syn/long_wire_drivers.tcl``).
+settings that differ by that name. The first row holds for every unit and primitive that the
+table does not name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 11 10 9 9 9 10 26
+
+   * - Unit
+     - Core utilization
+     - Placement density
+     - Macro halo
+     - Slew margin
+     - Hold margin
+     - Setup margin
+     - Hooks
+   * - others
+     - 40%
+     - 0.60
+     - 10 um
+     - 10%
+     - 10 ps
+     - 0 ps
+     -
+   * - ``izs_tree1``
+     - 50%
+     - 0.50
+     - 10 um
+     - 15%
+     - 10 ps
+     - 0 ps
+     - ``POST_GLOBAL_ROUTE_TCL``: ``syn/long_wire_drivers.tcl``
+   * - ``izs_tree2``
+     - 40%
+     - 0.45
+     - 5 um
+     - 20%
+     - 10 ps
+     - 0 ps
+     - ``PRE_GLOBAL_ROUTE_TCL``: ``syn/long_wire_repair.tcl``
+   * - ``izs_wdma``
+     - 40%
+     - 0.60
+     - 10 um
+     - 10%
+     - 15 ps
+     - 150 ps
+     - ``PRE_FLOORPLAN_TCL``: ``syn/floorplan_dont_use.tcl``,
+       ``POST_GLOBAL_ROUTE_TCL``: ``syn/long_wire_drivers.tcl``
+   * - ``izs_scrunch``
+     - 40%
+     - 0.60
+     - 10 um
+     - 10%
+     - 10 ps
+     - 150 ps
+     -
+
+The margins are those of ``SLEW_MARGIN``, ``HOLD_SLACK_MARGIN`` and ``SETUP_SLACK_MARGIN``,
+and a setup margin of 0 ps is the flow's default. The hooks add these steps:
+
+- ``syn/floorplan_dont_use.tcl`` sets the dont-use list before the timing repair of the
+  floorplan step, which the flow otherwise runs without it.
+- ``syn/long_wire_repair.tcl`` repairs slew once more before global routing, with every wire
+  past 200 um taken as a violation.
+- ``syn/long_wire_drivers.tcl`` runs after the timing repair of global routing and gives about
+  twice the drive to each buffer and inverter whose net reaches the slew margin on the
+  global-route estimate. No other cell changes.
+
+The runs behind the two slew steps are described in Slew in ``izs_tree1`` and ``izs_tree2``.
+
 The RAM macro libraries characterize input transitions up to 227 ps, the edge of their
 tables, but give their input pins no slew limit. The layout therefore reads copies of them
 (``syn/macro_slew_libs.tcl``) with that edge as the limit of every input pin, so repair
@@ -61,9 +121,11 @@ Targets
   passes its time limit (2,700 s, or 5,400 s for the units past 80,000 cells) is stopped
   and fails. The synthesized netlist is then
   simulated from unknown register values with inputs at 0 through 16 reset cycles, and every
-  control output must be known after the reset. Control outputs are the one-bit outputs apart
-  from the fields that a ``_valid`` strobe of the same bundle qualifies (and ``td_last_tile``,
-  ``td_rd_err`` of ``izs_rdma``, which ``f_done`` qualifies). Last, two tests run on netlists
+  control output must be known after the reset. Every one-bit output is a control output
+  unless the payload list of its unit in the make include names it, and a name is listed only
+  with the strobe of its own bundle that qualifies it (``ing_last`` under ``ing_valid``,
+  ``td_last_tile`` under ``f_done``). Unknown bits on buses and on listed outputs are reported
+  and do not fail the check. Last, two tests run on netlists
   in place of the RTL: the unit test ``sched_flow`` on the synthesized netlist of
   ``izs_sched``, and the top-level test ``top_pass0`` on a netlist of ``izs_top``.
 - ``make pnr PD_BLOCKS=BLOCK`` runs the steps of one block and leaves the two netlist tests
@@ -860,15 +922,14 @@ contents of the tables until the testbench writes them (8,330 read-data mismatch
 Earlier settings of ``izs_tree2`` and ``izs_wdma`` were dropped on what the router showed:
 
 - With the 10 um macro halo of the other units, global placement of ``izs_tree2`` stalled at
-  an overflow of 0.78 and was stopped after some 35 minutes. Its 512 tile macros now have
-  a 2 um halo.
+  an overflow of 0.78 and was stopped after some 35 minutes.
 - With a 2 um macro halo, ``izs_wdma`` stopped in global routing. Some 2,900 nets had to
   cross the edge of the packing RAM macros (``u_pack_even``), where the router counted 2,336
   tracks. Its halo is 10 um.
 - At a core utilization of 30% and a placement density of 0.5, ``izs_tree2`` missed setup at
   WC by 23.6 ps from ``rst_n`` to ``fill_valid_reg``. Hold repair had put 48 buffers on that
   input, because the clock reaches the registers some 600 ps after the port while the
-  minimum input delay is 50 ps. The utilization is back at 40% and the density at 0.6.
+  minimum input delay is 50 ps.
 
 Before these runs ``izs_tree2`` was routed twice, each time with no DRC violation,
 no unrouted net and the routed netlist proved equal to its RTL:

@@ -56,9 +56,9 @@ Every feature below is built in RTL and exercised by the tests named in `dv/`. W
 test checks, and what is not yet checked, is in the results and known issues below.
 
 - AXI4-Stream spectrum input with framing checks (short, long, bad beam, missing beam),
-  frames by beam order with dead fill, and a FIFO of one whole frame.
+  frames by beam order with dead fill, and a FIFO of two whole frames.
 - Per-beam channel mask, optional zero-DM subtraction, and the remap of 768 channels onto
-  1,024 rows of 10 bits (up to four channels per row).
+  1,024 rows of 10 bits (any number of channels per row, the sum saturating at 1,023).
 - Decimation by 2, 4, 8, 16 and 32 (average or saturating sum per pass) with per-beam
   sample and block phases, in one stage module per decimated pass.
 - Level-1 tree on 16 butterfly lanes with per-beam delay lines, and the corner-turn writer
