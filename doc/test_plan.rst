@@ -144,6 +144,23 @@ Top-level directed tests
        within 1.5 native block periods. STOP at a boundary.
    * - Frames at line rate
      - Whole frames sent back to back at line rate, no drop.
+   * - Frames at interval edges (``top_frame_edges``,
+       ``top_frame_edges_six``)
+     - A build at ``MAX_BEAMS`` 64 with 64 beams, in pass 0 alone and in
+       all six passes. Every channel is masked, so every job sends its
+       summary only. Memory answers in 20 to 40 cycles without
+       backpressure and the output is always ready. Six frames are sent at
+       one beat per cycle, each inside its own interval of 31,457 cycles
+       after the first beat of frame 0. Frame 1 ends 56 cycles before its
+       interval ends and frame 2 begins 8 cycles into the next. Frames 3
+       and 4 meet at their interval edge, so 128 spectra come without a
+       gap, and frame 5 is placed at random in its interval. After STOP,
+       ``CNT_DROPPED``, ``CNT_MISSING``, DROP and the ingest probe's drops
+       must all be zero, every summary must match the model, and STATUS
+       must show the drain ended. On the RTL of commit ``13380c5``, whose
+       input FIFO held ``MAX_BEAMS`` spectra, ``make test-NAME SEED=1
+       BEAMS=2`` failed both tests with ``CNT_DROPPED`` 59 in pass 0 (29
+       in frame 2 and 30 in frame 4) and 76 in six passes (36 and 40).
    * - Merged frames
      - Lost frame tail and head, behaviour as the specification states.
    * - Register access

@@ -49,6 +49,7 @@
       if (drop_run_test()) return 1;
       if (test inside {"carry_hold"}) return 1;
       if (drain_test()) return 1;
+      if (edge_test()) return 1;
       return test inside {"desc_loss", "stop_frame", "stop_shed", "stop_held", "kill_half", "bresp_hold",
                           "carry_err_late"};
     endfunction
@@ -233,6 +234,7 @@
         "drop_stop", "drop_beams", "reopen", "commit_frame0": drop_run_traffic();
         "carry_hold": carry_hold_test();
         "drain_backlog": drain_backlog_test();
+        "frame_edges", "frame_edges_six": edge_traffic();
         default: traffic(frames);
       endcase
     endtask
@@ -411,6 +413,7 @@
         "drop_stop", "drop_beams", "reopen", "commit_frame0": drop_run_checks();
         "carry_hold": carry_hold_checks();
         "drain_backlog": drain_backlog_checks();
+        "frame_edges", "frame_edges_six": edge_checks();
         default: ;
       endcase
     endfunction

@@ -893,6 +893,7 @@ package izs_tb_pkg;
         "drop_stop", "drop_beams", "reopen", "commit_frame0": configure_control();
         "carry_hold": configure_control();
         "drain_backlog": configure_drain();
+        "frame_edges", "frame_edges_six": edge_configure();
         "rows_mask", "rows_remap", "rows_dead": rows_configure();
         "pass5_job", "pass5_edge", "pass45_change", "pass5_shed", "pass5_add", "stop_six": pass_configure();
         "stop_pending", "straddle_sweep": pass_configure();
@@ -1459,7 +1460,8 @@ package izs_tb_pkg;
         return;
       end
       if (probe_bound == 0) fail("level-2 probe not bound: level-2 series and releases were not checked");
-      if (sb.l2_samples == 0 && sb.jobs_checked > 0) fail("no level-2 sample was checked");
+      // With every channel masked no job has level-2 data, and a beat of one fails on arrival.
+      if (sb.l2_samples == 0 && sb.jobs_checked > 0 && !edge_test()) fail("no level-2 sample was checked");
       if (sb.jobs_checked == 0) fail("no job was checked");
       if (sb.l1_words == 0) fail("no level-1 word was checked in memory");
       errors += sb.errors + mem.errors + sink.errors + apb.errors;
@@ -1523,6 +1525,7 @@ package izs_tb_pkg;
     `include "izs_tb_control.svh"
     `include "izs_tb_cover_tests.svh"
     `include "izs_tb_drain_tests.svh"
+    `include "izs_tb_edge_tests.svh"
     `include "izs_tb_rows_tests.svh"
     `include "izs_tb_pass_tests.svh"
   endclass

@@ -86,3 +86,10 @@ $(eval $(call sim_test,top_pass5_add,$(TB_F),tb_top,+TEST=pass5_add $(TOP_START)
 $(eval $(call sim_test,top_stop_six,$(TB_F),tb_top,+TEST=stop_six $(TOP_START)))
 $(eval $(call sim_test,top_stop_pending,$(TB_F),tb_top,+TEST=stop_pending $(TOP_START)))
 $(eval $(call sim_test,top_straddle_sweep,$(TB_F),tb_top,+TEST=straddle_sweep $(TOP_START)))
+
+# Frames at the edges of their arrival intervals at 64 beams, in pass 0 alone and in all six
+# passes. They have a build of their own at MAX_BEAMS 64.
+TB64_F := dv/tb/tb_top64.f
+TESTS += top_frame_edges top_frame_edges_six
+$(eval $(call sim_test,top_frame_edges,$(TB64_F),tb_top,+TEST=frame_edges $(TOP_START)))
+$(eval $(call sim_test,top_frame_edges_six,$(TB64_F),tb_top,+TEST=frame_edges_six $(TOP_START)))
