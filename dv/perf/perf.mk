@@ -23,6 +23,20 @@ PERF_PLUSARGS = +OUT=$(PERF_DIR) +MEASURE_FIRST=$(PERF_MEASURE_FIRST) \
   +ACTIVE_BEAMS=$(PERF_BEAMS) +PASS_EN=$(PERF_PASS_EN) $(if $(PERF_FRAMES),+FRAMES=$(PERF_FRAMES)) \
   $(if $(PERF_FRAME_CYCLES),+FRAME_CYCLES=$(PERF_FRAME_CYCLES)) +WRITE_LATENCY=$(PERF_WRITE_LATENCY)
 
+# EDGE PLACEMENT RUN SETTINGS
+# The full-load run with every odd frame sent at the end of its interval of 31,457 cycles and
+# every even frame at the start of its own. Each odd frame and the one after it then arrive as
+# one burst of 128 spectra at line rate, the largest that the arrival rule allows. Intervals
+# are counted from the first frame, and job latency from the block's last spectrum as sent.
+# PERF_EDGES_PLACE=random draws each frame's place in its interval from the seed instead.
+PERF_EDGES_DIR ?= $(BUILD)/perf_edges
+PERF_EDGES_PLACE ?= alternate
+PERF_EDGES_PLUSARGS = +OUT=$(PERF_EDGES_DIR) +MEASURE_FIRST=$(PERF_MEASURE_FIRST) \
+  +MEASURE_BLOCKS=$(PERF_MEASURE_BLOCKS) +PULSES=$(PERF_PULSES) +CAND_READY_PCT=$(PERF_CAND_READY_PCT) \
+  +ACTIVE_BEAMS=$(PERF_BEAMS) +PASS_EN=$(PERF_PASS_EN) $(if $(PERF_FRAMES),+FRAMES=$(PERF_FRAMES)) \
+  $(if $(PERF_FRAME_CYCLES),+FRAME_CYCLES=$(PERF_FRAME_CYCLES)) +WRITE_LATENCY=$(PERF_WRITE_LATENCY) \
+  +FRAME_PLACE=$(PERF_EDGES_PLACE)
+
 # CARRY FENCE RUN SETTINGS
 # One beam and pass 0 with frames every 320 cycles (at 160 cycles ingest drops spectra). A
 # block then takes longer to arrive than its job takes to run, so the sink is held for two
@@ -123,6 +137,7 @@ vperf-$(1):
 endef
 
 $(eval $(call sim_test,perf_full,dv/perf/tb_perf.f,tb_perf,$(PERF_PLUSARGS)))
+$(eval $(call sim_test,perf_edges,dv/perf/tb_perf.f,tb_perf,$(PERF_EDGES_PLUSARGS)))
 $(eval $(call sim_test,perf_fence,dv/perf/tb_perf.f,tb_perf,$(PERF_FENCE_PLUSARGS)))
 $(eval $(call sim_test,perf_stop,dv/perf/tb_perf.f,tb_perf,+OUT=$(PERF_STOP_DIR) $(PERF_STOP_PLUSARGS)))
 $(eval $(call sim_test,perf_stop_passes,dv/perf/tb_perf.f,tb_perf,+OUT=$(PERF_STOP_PASSES_DIR) \
@@ -155,11 +170,14 @@ define perf_report
 	exit $$status
 endef
 
-.PHONY: perf perf-fence perf-stop perf-stop-passes perf-beams perf-beams-vlt perf-steady \
+.PHONY: perf perf-edges perf-fence perf-stop perf-stop-passes perf-beams perf-beams-vlt perf-steady \
   perf-steady-vlt
 
 perf:
 	$(call perf_report,perf_full,$(PERF_DIR),jobs fence)
+
+perf-edges:
+	$(call perf_report,perf_edges,$(PERF_EDGES_DIR),jobs fence)
 
 perf-fence:
 	$(call perf_report,perf_fence,$(PERF_FENCE_DIR),jobs fence)

@@ -140,6 +140,13 @@ module tb_perf;
   int added_pulses = 0;  // pulses in the first pass-0 blocks of the added beams
   bit schedule_mode = 0;
 
+  // FRAME PLACEMENT
+  localparam int PLACE_START = 0;  // every frame at the start of its interval
+  localparam int PLACE_ALTERNATE = 1;  // odd frames at the end, even frames at the start
+  localparam int PLACE_RANDOM = 2;  // anywhere in the interval, drawn from the seed
+  int frame_place = PLACE_START;
+  string place_name = "start";
+
   izs_tb_axi_mem memory;
   longint cycle = 0;
   int errors = 0;
@@ -998,9 +1005,47 @@ module tb_perf;
   endfunction
 
   // STREAM
-  // Frame f starts at cycle start + f x frame_cycles and its spectra go out back to back in
-  // increasing beam order, 48 beats each.
+  // Frame f has the interval of frame_cycles from cycle start + f x frame_cycles, and its
+  // spectra go out back to back in increasing beam order, 48 beats each.
   longint stream_start;
+  longint frames_moved = 0;
+  longint frames_outside = 0;
+  longint idle_least = -1;  // fewest idle cycles between two frames
+  longint pairs_joined = 0;  // frames that follow the one before with no idle cycle
+
+  // Frame 0 stays at the start of its interval, because the intervals are counted from it.
+  function automatic longint frame_offset(longint frame);
+    longint room = frame_cycles - longint'(frame_beams(frame)) * BEATS;
+    if (frame == 0) return 0;
+    case (frame_place)
+      PLACE_ALTERNATE: return frame % 2 == 1 ? room : 0;
+      PLACE_RANDOM: return longint'($urandom_range(0, 32'(room)));
+      default: return 0;
+    endcase
+  endfunction
+
+  // Cycles are counted as the stream loop reads them, so a frame started at cycle s holds the
+  // port for cycles s to s + length - 1 and its last beat has tlast_cycle s + length.
+  function automatic void check_placement(longint frame, longint interval, longint start);
+    longint length = longint'(frame_beams(frame)) * BEATS;
+    if (start > interval) frames_moved++;
+    if (start < interval || start + length > interval + frame_cycles) begin
+      frames_outside++;
+      fail($sformatf(
+           "frame %0d sent in cycles %0d to %0d, outside its interval of cycles %0d to %0d",
+           frame,
+           start,
+           start + length - 1,
+           interval,
+           interval + frame_cycles - 1
+           ));
+    end
+    if (frame > 0) begin
+      longint idle = start - tlast_cycle[frame-1][frame_beams(frame-1)-1];
+      if (idle_least < 0 || idle < idle_least) idle_least = idle;
+      if (idle == 0) pairs_joined++;
+    end
+  endfunction
 
   task automatic send_frame(longint frame);
     logic [127:0] beats[BEATS];
@@ -1319,6 +1364,10 @@ module tb_perf;
     $display("=== perf figures");
     $display("%0d beams, passes %6b, SNR_THR 8.0, 1/f^2 remap, %0d frames of %0d cycles sent",
              active_beams, pass_en, final_frames, frame_cycles);
+    if (frame_place != PLACE_START)
+      $display(
+          "frames placed %s in their intervals: %0d moved from the interval start, %0d outside, fewest idle cycles between frames %0d, %0d frames straight after the one before",
+          place_name, frames_moved, frames_outside, idle_least, pairs_joined);
     $display(
         "memory read latency %0d to %0d cycles, write response %0d to %0d cycles after the last beat, ready AW %0d%% W %0d%% AR %0d%%, valid R %0d%% B %0d%%, sink ready %0d%%",
         memory.latency, memory.latency + memory.jitter, memory.write_latency,
@@ -1698,6 +1747,7 @@ module tb_perf;
     void'($value$plusargs("BEAMS_LOW=%d", beams_low));
     void'($value$plusargs("REMAP_FRAME=%d", remap_frame));
     void'($value$plusargs("ADDED_PULSES=%d", added_pulses));
+    void'($value$plusargs("FRAME_PLACE=%s", place_name));
     cand_ready_run = cand_ready_pct;
     stop_mode = stop_frame >= 0;
     schedule_mode = beams_down_frame >= 0;
@@ -1706,6 +1756,10 @@ module tb_perf;
     if (active_beams < 1 || active_beams > MAX_BEAMS)
       $fatal(1, "ACTIVE_BEAMS %0d outside 1 to %0d", active_beams, MAX_BEAMS);
     if (pass_en == 0) $fatal(1, "PASS_EN enables no pass");
+    if (place_name == "alternate") frame_place = PLACE_ALTERNATE;
+    else if (place_name == "random") frame_place = PLACE_RANDOM;
+    else if (place_name != "start")
+      $fatal(1, "FRAME_PLACE %s is not start, alternate or random", place_name);
     if (frame_cycles < active_beams * BEATS + 64)
       $fatal(1, "FRAME_CYCLES %0d too short for %0d spectra", frame_cycles, active_beams);
     if (!stop_mode && measured_first < 1)
@@ -1801,13 +1855,15 @@ module tb_perf;
              stop_mode ? "expected" : "measured");
     $fflush();
 
-    // Frames on their period, a counter snapshot at each native block start, progress lines
+    // Frames in their intervals, a counter snapshot at each native block start, progress lines
     stream_start = cycle + 16;
     if (hold_block >= 0 && hold_cycles > 0)
       hold_from = stream_start + longint'(hold_block) * BLOCK * frame_cycles;
     deadline = -1;
     for (longint frame = 0; frame < frames_limit; frame++) begin
-      while (cycle < stream_start + frame * frame_cycles) @(posedge clk);
+      longint interval, arrival;
+      interval = stream_start + frame * frame_cycles;
+      while (cycle < interval) @(posedge clk);
       if (frame % BLOCK == 0)
         fork
           automatic int index = int'(frame / BLOCK);
@@ -1823,7 +1879,11 @@ module tb_perf;
         join_none
       if (disable_frame >= 0 && frame == disable_frame - DISABLE_LEAD) disable_passes();
       if (schedule_mode) schedule_commits(frame);
+      arrival = interval + frame_offset(frame);
+      while (cycle < arrival) @(posedge clk);
+      arrival = cycle;
       send_frame(frame);
+      check_placement(frame, interval, arrival);
       frames_sent = frame + 1;
       if (disable_frame >= 0 && frame == disable_frame + 16) check_activation(disable_frame);
       if (schedule_mode) schedule_checks(frame);
