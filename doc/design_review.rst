@@ -16,11 +16,12 @@ passes at 16 and 32, which also found the budgets, the packed memory map and
 the ring identity by block bits 3:2 sound for six passes.
 
 Every covering test named below is in the test list. All of them passed in
-the test step of ``.ci/run`` on a clean clone of commit ``5d923fa``, the
-present RTL, which passed 153 tests. ``make perf`` and ``make accuracy`` ran
-on commit ``084ba94``, whose RTL differs only in one select of
-``izs_sched``, and the figures quoted from them are those of the README's
-results.
+the test step of ``.ci/run`` on a clean clone of commit ``01484de``, whose
+RTL is the present one, which passed 156 tests. ``make perf-edges`` ran on
+commit ``b3cfbd3``, the present RTL. ``make perf`` and ``make accuracy`` ran
+on commit ``084ba94``, whose RTL differs from it in one select of
+``izs_sched`` and in the depth of the ingest FIFO, and the figures quoted
+from them are those of the README's results.
 
 .. list-table::
    :header-rows: 1

@@ -227,7 +227,14 @@ and ranked ``-O1``, ``-O2`` and ``-Os`` in another order. Only the step from ``-
 ``-O0`` the compile takes as long as at ``-O0`` (``izs_scrunch``) or 1.5 times as long
 (``izs_tree2``).
 
-On the RTL of this tree (commit ``5d923fa``) the eleven units at 8 beams synthesize to 876,938
+On the RTL of this tree (commit ``b3cfbd3``, whose ingest FIFO holds two frames) the eleven
+units at 8 beams synthesize to 876,926 cells, and ``make pd-top-test-vl-short`` passed in
+2,557 s of simulation (319,647 cycles, 8.0 ms a cycle) with the same checks as below, beside
+``make perf-edges`` and a CI run at a load of 8 to 12. The ten netlists other than
+``izs_ingest`` were byte for byte those of ``13380c5``, so only the library of ``izs_ingest``
+was built again (104 s).
+
+On the RTL of release 1.1 (commit ``5d923fa``) the eleven units at 8 beams synthesize to 876,938
 cells, and ``make pd-top-test-vl-short`` passed with the same counts in 1,930 s of simulation,
 after a rebuild of the scheduler's library alone, beside a CI run.
 
@@ -275,7 +282,13 @@ Results
 Full-size synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth`` on the present RTL (commit ``5d923fa``) gave 1,166,468 cells, 263,166
+``make synth`` on the present RTL (commit ``b3cfbd3``) gave 1,164,844 cells, 263,175
+registers, 1,754 macros and 4,107,499 um^2, with setup met by 20 ps on the layout estimate and
+no RAM over 4,096 bits built from flops, in 155 s at a peak of 9.5 GB. The 12 macros more
+than before hold the ingest FIFO of two frames. Its worst path is the threshold product of a
+boxcar lane (``in_thr_reg`` to ``s1_mt_reg``).
+
+``make synth`` on the RTL of release 1.1 (commit ``5d923fa``) gave 1,166,468 cells, 263,166
 registers, 1,742 macros and 4,091,073 um^2, with setup met by 17 ps on the layout estimate and
 no RAM over 4,096 bits built from flops, in 189 s on 8 threads at a peak of 10.1 GB. Its worst
 path is the base accumulator of a detrend lane. A run on ``35ebced`` found the scheduler's array
@@ -690,9 +703,29 @@ izs_sched   8     5d923fa    39,690     8,051.4    137.4    33.1    578.2    10.
 - ``izs_ingest`` has the RTL of its ``ee7ae2c`` call and gives the same layout. Its equivalence
   and reset check, not run in that call, pass here (two links, 1.6 s and 22.4 s).
 - With ``izs_wdma`` (``f52cc94``) and ``izs_regs`` and ``izs_boxcar`` (``ee7ae2c``), whose RTL has not
-  changed since those calls, every unit of this tree has met every check on its present RTL with
+  changed since those calls, and ``izs_ingest`` on ``b3cfbd3`` (below), every unit of this tree has met every check on its present RTL with
   the limit. The primitives ``izs_skid`` and ``izs_fifo``, which hold no macro, are unchanged
   since release 1.0 and met every check then.
+
+The ingest FIFO of two frames (commit ``b3cfbd3``) changed ``izs_ingest`` alone. Its call of
+``make pnr PD_BLOCKS=ingest`` at ``PD_THREADS`` 3, in a copy of that commit beside
+``make perf-edges`` and the netlist test, met every check. Time is the wall time of the call.
+The reset column is the check as it now judges control outputs (every one-bit output unless the
+unit's payload list names it with its strobe), in which ``ing_boundary`` and ``ing_idle`` are
+controls.
+
+=========== ===== ======== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== ======= ======
+Block       Beams Commit   Cells    Area um^2   WC setup WC hold BC setup BC hold Slew  RAM inputs over   Equivalence Reset Time, s Memory
+=========== ===== ======== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== ======= ======
+izs_ingest  8     b3cfbd3    47,464    12,567.9    210.6    36.7    617.8     9.5 0     0 (89.2 ps)       proved      pass      118 1.0 GB
+=========== ===== ======== ======== =========== ======== ======= ======== ======= ===== ================= =========== ===== ======= ======
+
+- The FIFO takes 4 macros at 8 beams where it took 2, and the unit grows by 2,934 cells and
+  3,057 um^2. The two links of its equivalence took 1.6 s and 23.8 s.
+- The reset check as it now judges control outputs (``make pd-reset-BLOCK``) also passed on the
+  synthesized netlists of the other twelve blocks at their layout sizes, on commit ``13380c5``,
+  whose RTL of those blocks is this tree's. No control output was unknown after the reset in
+  any of them.
 
 Equivalence in two links
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -52,7 +52,10 @@ Unit tests
    * - Unit
      - Tests
    * - ingest
-     - length faults, frame tracking and dead fill, FIFO full, mask,
+     - length faults, frame tracking and dead fill, FIFO full, two frames
+       at line rate at the edges of their intervals with the consumer at
+       its normal rate and no drop, then one spectrum more than the FIFO
+       holds with the consumer stalled (``ingest_two_frames``), mask,
        zero-DM against the reciprocal table (n = 0, 1, 768, clamp at 0 and
        255), monotonic remap in both directions with broken entries, row
        saturation at 1,023, boundary activation in processing order, runs
