@@ -46,6 +46,11 @@ and 5, and the steady load of native blocks 33 and 34, which has not been run. T
 beam and accuracy runs ran on `084ba94`, whose RTL differs only in the coding of one select of
 `izs_sched` that is proved equal (see the results).
 
+Since release 1.1 the input FIFO of `izs_ingest` holds two frames of spectra instead of one
+(commit `b3cfbd3`), so that a late frame followed by an on-time one at line rate, which the
+specification's arrival rule allows, drops nothing. That is the only RTL change since release
+1.1.
+
 Release 1.0 is commit `fedd7fe`, with every feature of the requirements' first release and
 the RTL of commit `36b1961`. Its layout sign-off is one `make pnr PD_BLOCKS=BLOCK` call per
 block, and its netlist test is the shorter top-level test on the eleven unit netlists.
@@ -105,6 +110,7 @@ test input files.
 | `make accuracy` | pulse recovery against NumPy brute-force dedispersion and the baseline against SciPy's median filter, on the reference model for every run and on the RTL for the runs of `ACC_RTL_RUNS` (outside CI) |
 | `make accuracy-narrow` | the width-1 S/N that the tree keeps at every pass-0 trial (outside CI) |
 | `make perf` | the full-load run at 64 beams with utilization and job latency (outside CI, 71 minutes in its last run, beside a CI run and layout calls) |
+| `make perf-edges` | the full-load run with every odd frame at the end of its arrival interval and the next frame at the start of its own, so that two frames meet at line rate (outside CI) |
 | `make perf-fence` | one beam in pass 0 with jobs that follow each other directly: the carry fence's wait and the job latency (outside CI) |
 | `make synth`, `make pnr` | full-size synthesis, and layout unit by unit with equivalence and netlist reset checks (outside CI) |
 
@@ -113,12 +119,15 @@ test input files.
 Each figure names the make target that measured it. The targets of the requirements are
 quoted as they stand, and a missed one is also in the known issues. The rows of `make perf`,
 `make perf-stop`, `make perf-stop-passes`, `make perf-beams` and `make accuracy` name the commit
-whose RTL each run simulated. This tree's RTL is that of commit `5d923fa`. Commit `084ba94`
-differs from it only in how `izs_sched` selects the slice of its last-start word (a part-select
+whose RTL each run simulated. This tree's RTL is that of commit `b3cfbd3`, which differs from
+`5d923fa`, release 1.1's RTL, only in the depth of the ingest FIFO. Commit `084ba94` differs
+from `5d923fa` only in how `izs_sched` selects the slice of its last-start word (a part-select
 there, shifts here, so that the proofs see no undefined bits), and the routed `izs_sched` of
 `5d923fa` is proved equal to the RTL of `084ba94` by the direct equivalence job at 8 beams. The
-perf, STOP, beam and accuracy runs, the layout of the other units and the netlist test ran on
-`084ba94`. `make perf-fence` ran on commit
+perf, STOP, beam and accuracy runs and the layout of the units other than `izs_ingest` and
+`izs_sched` ran on `084ba94` and were not run again on `b3cfbd3`. `make perf-edges`, the
+full-size synthesis, the layout of `izs_ingest` and the netlist test ran on `b3cfbd3`. `make
+perf-fence` ran on commit
 `61143dd`, the four-pass RTL of release 1.0 but for the writer's live-row count (design review
 R29), and was not run again. The coverage, proof, mutant and CI figures come from the run of
 `.ci/run` named in their rows, and the layout figures from the commits named in
@@ -131,6 +140,8 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 | candidates of a block out after its last spectrum | `make perf` | within 1.5 block periods | on `084ba94` and on `f52cc94` alike: at most 0.581 block periods over the 252 measured jobs (0.484, 0.534, 0.556, 0.577, 0.581 and 0.571 by pass), 0.584 over all 378 jobs of the run; 0.664 and 0.669 before the job hand-over (`4248d31`) |
 | STOP 32 frames after native boundary 2,048 at 64 beams with six passes, output ready (design review R30) | `make perf-stop` | STOPPING and every record within 1.5 block periods | on `084ba94`: STOPPING 1.327 block periods (42,759,997 cycles), records at most 1.334 (beam 62 pass 3 block 0), 634 of 634 jobs with their own summary, 0 dropped, 0 shed. The model counts 7,548.1 tile periods left at STOP (382 jobs closed by STOP, 4,652.1 periods for 7,136 tiles); the design took 5,665 cycles per tile period left (5,656 for a whole tile at full rate), with tree2 busy 90.6% of the drain (2,346 s, 4.7 GB). On `b2b26f5` (the level-2 job hand-over and fill ahead, without the writer's close path and the input slices): STOPPING 1.327 (42,752,824 cycles), records at most 1.334, 5,664 cycles per tile period left. Before the hand-over (`4248d31`): STOPPING 1.496, records at most 1.501, 6,370 cycles per tile period left |
 | the same with `PASS_EN` bits 1 to 5 cleared at boundary 2,048 | `make perf-stop-passes` | STOPPING and every record within 1.5 block periods, no dropped spectrum | on `6c02ab3` (the writer's close path, without the level-2 hand-over): 0 dropped, 0 shed, STOPPING 1.397 block periods, records at most 1.398, 574 of 574 jobs with their own summary, the model counts 7,064.0 tile periods left. On `41f3468` (the level-2 hand-over without the close path): STOPPING 1.233, records at most 1.234, 5,636 cycles per tile period left, and 256 spectra dropped as before the close path. On `084ba94`, with both fixes: 0 dropped, 0 shed, STOPPING 1.234 block periods (39,752,256 cycles), records at most 1.235 (beam 63 pass 0 block 2), 574 of 574 jobs with their own summary, the model counts 7,048.0 tile periods left (288 jobs closed at the boundary, 3,576.0 periods for 4,608 tiles), 5,640 cycles per tile period left (2,536 s, 4.2 GB); the same figures on `35ebced` |
+| dropped spectra and shed passes with frames at the edges of their arrival intervals (odd frames at the end of theirs, even frames at the start), 64 beams, all six passes, 400-cycle memory latency, random backpressure | `make perf-edges` | no dropped spectrum, no shed pass | on `b3cfbd3`: 0 dropped, 0 shed, 0 missing over 4,097 frames, 2,048 of them sent with no idle cycle after the frame before; 252 of 252 measured jobs with their own summary, latency at most 0.579 block periods (beam 62 pass 4 block 0; 0.483, 0.532, 0.554, 0.575, 0.579 and 0.569 by pass), 0.584 over all 378 jobs; tree1 51.5%, tree2 48.5%, back end 38.7% (2,945 s, 5.9 GB beside other runs). On `13380c5`, with a FIFO of one frame, the first 64 frames of the same setting dropped 1,399 spectra |
+| dropped spectra with a late frame followed by an on-time one at line rate, 64 beams, every channel masked, pass 0 alone and all six passes | `make test` (`top_frame_edges`, `top_frame_edges_six`) | no dropped spectrum | on `b3cfbd3`: 0 dropped in both, seeds 1 to 3; on `13380c5`: 59 and 76 dropped |
 | `BEAMS` 64 to 32 at native boundary 1,024, 32 to 64 at 2,048 and a remap change at 3,072, six passes, reads and writes answered after 400 to 800 cycles, random backpressure | `make perf-beams` | no dropped spectrum, no shed pass, every closed block's summary within 1.5 block periods, the added beams' first blocks searched | on `084ba94`: 0 dropped, 0 shed, 0 missing over 4,647 frames; 533 of 533 measured jobs with their own summary, latency at most 0.831 block periods (beam 31 pass 3 block 0); the 192 last blocks of the removed beams (160 closed early) all summarized, at most 0.694; the first pass-0 and pass-1 blocks of the 32 added beams (64 jobs) summarized within 0.539, with 8 of 8 pulses injected there found (the first blocks of passes 2 to 5 end after frame 5,122, past the run); 104 jobs with CFG_EDGE from the remap change, live rows 730 before it and 503 after; every summary's PARTIAL and CFG_EDGE flags checked against the schedule (3,435 s, 2.8 GB). On `6c02ab3` (the writer's close path): the same counts over 4,716 frames, latency at most 0.939, removed beams' last blocks at most 0.782, added beams' first blocks within 0.600 (3,487 s, 2.8 GB) |
 | candidate latency and carry fence gap with one beam in pass 0, frames every 320 cycles and the output held for two blocks, so that jobs follow each other directly, writes answered after 400 to 800 cycles | `make perf-fence` | within 1.5 block periods | 6 jobs, none dropped or shed, latency at most 0.020 block periods (655,667 cycles); in the 4 jobs that followed the previous one directly the first carry read came 774 to 850 cycles after the first tile read (1 cycle in the others), the last carry write of the previous job having taken 638 to 808 cycles to its response |
 | pulses of widths 1 to 256 at NumPy S/N 10 recovered with S/N within 20% | `make accuracy` | 95% | six passes, on `084ba94`: 86.0% (325 of 378: 42 of each width, 63 per pass); 300 pulses (79.4%) scored on the RTL's records of 22 runs (2, 2, 4, 8, 3 and 3 runs by pass, 63, 63, 63, 63, 24 and 24 pulses), 78 on the reference model's records of the other 10; width 1 4.8%, 2 78.6%, 4 97.6%, 8 to 128 100%, 256 92.9%; per pass 90.5%, 90.5%, 81.0%, 84.1%, 87.3%, 82.5%; the RTL's records equal the model's on all 22 RTL runs (5,258 records). The same figures on `4248d31` with 14 RTL runs. Release 1.0, four passes: 84.9% of 252 |
@@ -146,12 +157,12 @@ R29), and was not run again. The coverage, proof, mutant and CI figures come fro
 | fill of a closed block's tile at 400-cycle latency | `make test` (`rdma_vend`) | up to vend rounded to 8 positions | 2,064 beats in 2,471 cycles at vend 1,024 and 1,031, 3,088 in 3,495 at 1,536, 4,096 in 4,503 at 2,047 |
 | back-end cycles per round of 1,024 samples | `make test` (`back_rate`) | none | 1,181.6, with 7 descriptors taken while a job ran and 160.6 idle cycles of a series at a job change |
 | level 1 held by block closes, 64 beams, every stream closed in two walks of 544 closes behind full traffic, writes answered after 400 to 800 cycles | `make test` (`wdma_close`, `wdma_close_paced`) | 0 cycles per close, and DONE within 2,048 x N cycles of a walk of N closes (specification, Block closes) | 0 cycles held; the last walk (224 closes) done 76,457 and 69,922 cycles after its last close against 458,752; before the close path 131,594 cycles held over the walks, 1,722 at most for one close |
-| proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 260 s inside `.ci/run` on `5d923fa` (this tree's RTL), beside a netlist test; 246 s on `35ebced`, quiet; 230 s on `20ef7fc` before the closure fixes. On `084ba94` the scheduler's proof stopped on undefined bits of a part-select |
-| mutants | `make mutants` | 30, at most 2 waived | 32 rows (30 drawn for release 1.0 and M31 to M34 drawn later from the per-pass logic of the scheduler and the decimation, less M27 and M31, whose lines are gone): 30 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 128 s inside `.ci/run` on `5d923fa`; 112 s on `35ebced` |
-| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | six passes: 99.7% of lines and 99.0% of branches (97.8% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 89 of 89 cover points, 151 of 151 runs passed and merged, in the test step of `.ci/run` on `5d923fa` (this tree's RTL), the same on `35ebced`; release 1.0 (`55bf92c`): 99.8% and 99.1%, 83 of 83 |
-| CI run time | `.ci/run` | at most 60 minutes on a quiet machine | six passes: 2,633 s (43.9 minutes) on a clean clone of `35ebced` with an empty HOME on an 8-core machine, with no simulation, synthesis or layout beside it: lint 11 s, elab 2 s, failure count 16 s, test 2,589 s (151 coverage runs and 2 simulator runs, 153 passed), coverage report 3 s, mutants 112 s and formal 246 s beside the test step. On `5d923fa`, this tree's RTL, the same way but beside a netlist test for its first 45 minutes: 3,037 s, test 2,994 s (153 passed), coverage report 6 s, mutants 128 s, formal 260 s, every step passed. Before the tests ran once each: 3,151 s on `20ef7fc`, the same way. Release 1.0: 2,162 s on `0319cab`, the same way |
-| full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | six passes, on `5d923fa` (this tree's RTL): 1,166,468 cells, 263,166 registers, 1,742 macros, 4.09 mm^2, setup met with 17 ps to spare on the layout estimate, no RAM over 4,096 bits in flops (189 s on 8 threads, 10.1 GB); worst path the base accumulator of a detrend lane (`inc_reg` to `acc_reg`); on `084ba94` +79 ps, and on `ea46216` -4 ps (a miss) with the scale accumulator of a detrend lane as its worst path, both differing from this tree only in the coding of the scheduler's last-start select; on `35ebced` the scheduler's last-start array (512 x 10 bits) was built from flops and the run failed; release 1.0 (commit `968264f`): 997,567 cells, 240,932 registers, 1,364 macros, 2.90 mm^2, +41 ps |
-| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | this tree's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit with RAM macro inputs held to the edge of their tables, and every unit meets every check with equivalence proved and the netlist reset check passed: `izs_rdma`, `izs_sched`, `izs_ingest`, `izs_scrunch`, `izs_tree1`, `izs_tree2`, `izs_detrend` and `izs_cand` on `084ba94`, whose RTL of these units is this tree's, and `izs_sched` again on `5d923fa`, each in its first call (least WC setup slack +25.5 ps, `izs_tree1`), `izs_wdma` on `f52cc94` and `izs_regs` and `izs_boxcar` on `ee7ae2c`, whose RTL has not changed since, and the primitives `izs_skid` and `izs_fifo` as in release 1.0; the shorter netlist test passed on the eleven unit netlists of `5d923fa` and of `084ba94` (`make pd-top-test-vl-short`). Six-pass RTL before the fixes (`4248d31`): `izs_tree1` missed WC setup by 168.3 ps, `izs_tree2` slew by 5.3 ps, `izs_scrunch` BC hold by 0.3 ps, and equivalence gave no answer on `izs_wdma` and `izs_sched`; the shorter netlist test passed on its eleven unit netlists. Release 1.0's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block, and every block meets every check in its last call: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch`, `izs_tree1` (8), `izs_tree2`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8); `izs_tree1` and `izs_tree2` with the long-wire slew steps of `syn/config.mk` (worst slew slack at WC 10.0 ps and 14.7 ps), `izs_wdma` with the dont-use list set before the floorplan's timing repair and a hold margin of 15 ps; the shorter top-level test passed on the netlists of all eleven units (see the known issues). Layout sign-off of release 1.0 is this one call per block. The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call is not a release criterion |
+| proofs | `make formal` | proofs of ordering, ownership, loss and progress where the block has them | 15 proof tasks pass (unbounded with pdr, or to their stated depth), 15 simulation forms pass, in 196 s inside `.ci/run` on `d8a1c68` (this tree's RTL), quiet, and 294 s on `01484de` beside a perf run and a netlist test; 260 s on `5d923fa`, beside a netlist test; 246 s on `35ebced`, quiet; 230 s on `20ef7fc` before the closure fixes. On `084ba94` the scheduler's proof stopped on undefined bits of a part-select |
+| mutants | `make mutants` | 30, at most 2 waived | 32 rows (30 drawn for release 1.0 and M31 to M34 drawn later from the per-pass logic of the scheduler and the decimation, less M27 and M31, whose lines are gone): 30 killed, 2 waived (M16 and M21, reasons in `dv/mutants/waivers.txt`), 0 table errors, in 101 s inside `.ci/run` on `d8a1c68` (this tree's RTL), quiet, 134 s on `01484de`; 128 s on `5d923fa`; 112 s on `35ebced` |
+| line and branch coverage of the RTL | `make coverage` | 90% each, exclusions with reasons | six passes: 99.7% of lines and 99.0% of branches (97.8% and 96.9% before the exclusions in `dv/coverage/exclusions.txt`), 89 of 89 cover points, 154 of 154 runs passed and merged (the two tests at 64 beams in a build of their own), in the test step of `.ci/run` on `d8a1c68` and on `01484de` alike (this tree's RTL); the same percentages with 151 runs on `5d923fa` and `35ebced`; release 1.0 (`55bf92c`): 99.8% and 99.1%, 83 of 83 |
+| CI run time | `.ci/run` | at most 60 minutes on a quiet machine | on `d8a1c68` (this tree's RTL and tests), a clean clone with an empty HOME on an 8-core machine with no simulation, synthesis or layout beside it: 2,746 s (45.8 minutes), lint 9 s, elab 1 s, failure count 15 s, test 2,712 s (154 coverage runs and 2 simulator runs, 156 passed), coverage report 5 s, mutants 101 s and formal 196 s beside the test step, every step passed; on `01484de` the same way but beside `make perf-edges`, the shorter netlist test and other simulations at a load of 10 to 13: 3,627 s, every step passed. Six passes before the FIFO change: 2,633 s (43.9 minutes) on a clean clone of `35ebced` with an empty HOME on an 8-core machine, with no simulation, synthesis or layout beside it: lint 11 s, elab 2 s, failure count 16 s, test 2,589 s (151 coverage runs and 2 simulator runs, 153 passed), coverage report 3 s, mutants 112 s and formal 246 s beside the test step. On `5d923fa`, this tree's RTL, the same way but beside a netlist test for its first 45 minutes: 3,037 s, test 2,994 s (153 passed), coverage report 6 s, mutants 128 s, formal 260 s, every step passed. Before the tests ran once each: 3,151 s on `20ef7fc`, the same way. Release 1.0: 2,162 s on `0319cab`, the same way |
+| full-size synthesis at 64 beams, slow corner | `make synth` | 2,083 ps met, no RAM over 4,096 bits in flops | on `b3cfbd3` (this tree's RTL): 1,164,844 cells, 263,175 registers, 1,754 macros (12 more for the ingest FIFO of two frames), 4.11 mm^2, setup met with 20 ps to spare on the layout estimate, no RAM over 4,096 bits in flops (155 s, 9.5 GB); worst path the threshold product of a boxcar lane (`in_thr_reg` to `s1_mt_reg`); on `5d923fa` (release 1.1): 1,166,468 cells, 263,166 registers, 1,742 macros, 4.09 mm^2, +17 ps, worst path the base accumulator of a detrend lane (`inc_reg` to `acc_reg`); on `084ba94` +79 ps, and on `ea46216` -4 ps (a miss) with the scale accumulator of a detrend lane as its worst path, both differing from `5d923fa` only in the coding of the scheduler's last-start select; on `35ebced` the scheduler's last-start array (512 x 10 bits) was built from flops and the run failed; release 1.0 (commit `968264f`): 997,567 cells, 240,932 registers, 1,364 macros, 2.90 mm^2, +41 ps |
+| layout unit by unit, at 8 beams where a unit is past 40,000 cells at 64 and smaller at 8 (sizes and commits in `doc/physical.rst`) | `make pnr` | every net routed, no DRC, no negative slack at WC and BC, equivalence, netlist reset check | this tree's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per unit with RAM macro inputs held to the edge of their tables, and every unit meets every check with equivalence proved and the netlist reset check passed: `izs_ingest` on `b3cfbd3` (47,464 cells, 4 macros, WC setup +210.6 ps, BC hold +9.5 ps, the reset check with every unlisted one-bit output a control), `izs_rdma`, `izs_sched`, `izs_scrunch`, `izs_tree1`, `izs_tree2`, `izs_detrend` and `izs_cand` on `084ba94`, whose RTL of these units is this tree's, and `izs_sched` again on `5d923fa`, each in its first call (least WC setup slack +25.5 ps, `izs_tree1`), `izs_wdma` on `f52cc94` and `izs_regs` and `izs_boxcar` on `ee7ae2c`, whose RTL has not changed since, and the primitives `izs_skid` and `izs_fifo` as in release 1.0; the reset check as it now judges control outputs (`make pd-reset-BLOCK`) passed on the synthesized netlists of every unit and primitive at its layout size, on `13380c5` for the twelve blocks other than `izs_ingest`, whose RTL is this tree's, and on `b3cfbd3` for `izs_ingest`; the shorter netlist test passed on the eleven unit netlists of `b3cfbd3`, of `5d923fa` and of `084ba94` (`make pd-top-test-vl-short`). Six-pass RTL before the fixes (`4248d31`): `izs_tree1` missed WC setup by 168.3 ps, `izs_tree2` slew by 5.3 ps, `izs_scrunch` BC hold by 0.3 ps, and equivalence gave no answer on `izs_wdma` and `izs_sched`; the shorter netlist test passed on its eleven unit netlists. Release 1.0's RTL, one call of `make pnr PD_BLOCKS=BLOCK` per block, and every block meets every check in its last call: `izs_skid`, `izs_fifo`, `izs_regs`, `izs_sched` (8), `izs_rdma`, `izs_wdma` (8), `izs_ingest` (8), `izs_scrunch`, `izs_tree1` (8), `izs_tree2`, `izs_detrend`, `izs_boxcar` and `izs_cand` (8); `izs_tree1` and `izs_tree2` with the long-wire slew steps of `syn/config.mk` (worst slew slack at WC 10.0 ps and 14.7 ps), `izs_wdma` with the dont-use list set before the floorplan's timing repair and a hold margin of 15 ps; the shorter top-level test passed on the netlists of all eleven units (see the known issues). Layout sign-off of release 1.0 is this one call per block. The whole `izs_top` is not laid out, and a plain `make pnr` over every block in one call is not a release criterion |
 
 ## Known issues
 
@@ -191,7 +202,9 @@ specification or the requirements, or a feature not yet built.
 - A wide pulse at S/N 10 gives survivors over hundreds of trials, which fill the 32-record cap
   of its job (STORM) and can hide another pulse in the same job (`make accuracy`).
 - `make perf-stop`, `make perf-stop-passes` and `make perf-beams` ran on `084ba94` (see the
-  results) and met their targets. Each STOP run grows to 4 to 6 GB in the simulator during its
+  results) and met their targets. They, `make perf` and `make accuracy` were not run again on
+  `b3cfbd3`, whose ingest FIFO holds two frames. None of them dropped a spectrum on `084ba94`,
+  so the FIFO never held more than one frame there. Each STOP run grows to 4 to 6 GB in the simulator during its
   drain. The steady state of pass 5 needs about 33 native blocks of input, which `make perf`
   (native blocks 1 and 2) does not reach. tree1 was busy 51.5% at full load against 58% in the
   architecture notes, about 96 cycles per decimated tree on average where `tree1_random` takes
@@ -204,10 +217,21 @@ specification or the requirements, or a feature not yet built.
   frames (5.1 hours at best). Verilator at -O2 ran it at 9,500 cycles per second on one thread
   and more slowly on two. `make perf-beams` does not reach the first blocks of passes 2 to 5 of
   the added beams either, because they end after frame 5,122.
+- The arrival rule of the specification is run with every spectrum of a frame sent back to
+  back at line rate, and with frames at the start of their intervals (`make perf`), at the
+  edges (`make perf-edges`, `top_frame_edges`, `top_frame_edges_six`) and in one case anywhere
+  inside (`top_frame_edges`, frame 5). Frames sent at a lower rate within their intervals, and
+  the random placement of `make perf-edges PERF_EDGES_PLACE=random` over the full run, have not
+  been run. In `make perf-edges` the last frame of every block comes late in its interval, so
+  its job latency is no worse than that of `make perf`.
+- `make vtest` builds the ingest unit bench at Verilator's default optimization, and that
+  build had not finished after 78 minutes (`make vtest-ingest_queue_full`). The coverage build
+  that CI runs compiles it at -O0 in about 3 minutes.
 - `make perf` answers writes after 400 to 800 cycles, as `make perf-fence` does. The release
   1.0 figures of `make perf` were measured with writes answered after 40 to 80 cycles.
-- Full-size synthesis meets the clock with 17 ps to spare on the layout estimate (`make synth`
-  on `5d923fa`). Its worst paths are the running sums of the detrend lanes (`inc_reg` to
+- Full-size synthesis meets the clock with 20 ps to spare on the layout estimate (`make synth`
+  on `b3cfbd3`), with a boxcar threshold product as its worst path, and with 17 ps on
+  `5d923fa`, where the worst paths were the running sums of the detrend lanes (`inc_reg` to
   `acc_reg` of the base and scale accumulators), built as ripples of full adders. The estimate
   moved between -4 and +79 ps over three codings of one select in `izs_sched`, with no change
   in `izs_detrend`, so a change elsewhere can take the full-size run below zero. `izs_detrend`
@@ -233,8 +257,10 @@ specification or the requirements, or a feature not yet built.
   pd-top-test-vl-short` runs `top_pass0` stopped after 300 frames under Verilator, on the
   eleven units synthesized one by one at 8 beams under the RTL of `izs_top`, which holds no
   logic of its own. The stop closes block 0 as a job that runs through every unit to
-  candidates checked against the model. On the netlists of this tree's RTL (`5d923fa`, 876,938
-  cells) it passed in 1,930 s of simulation (319,647 cycles, the same checks), 2,102 s with the
+  candidates checked against the model. On the netlists of this tree's RTL (`b3cfbd3`, 876,926
+  cells) it passed in 2,557 s of simulation (319,647 cycles, 8.0 ms a cycle, 307,200 level-1
+  words, 45,150 level-2 samples and 32 candidates matched), beside `make perf-edges` and a CI
+  run. On the netlists of `5d923fa` (876,938 cells) it passed in 1,930 s of simulation (319,647 cycles, the same checks), 2,102 s with the
   rebuild of the scheduler's library, beside a CI run. On the netlists of `084ba94` (876,435
   cells) it passed in 2,304 s of simulation (319,647 cycles, 7.2 ms a cycle, 307,200 level-1
   words, 45,150 level-2 samples and 32 candidates matched), 5,089 s with the builds at a peak of
